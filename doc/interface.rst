@@ -403,9 +403,11 @@ ENGINE bits:
   command, holds an update slot or runs a FLIP.
 * drain pending is high while a FLIP waits for the old epoch's keys.
 * init done rises once the counters have been cleared after reset.
-* read-back valid is cleared when a READ command is pushed and set when its
-  data has been captured into READBACK. When both happen in one cycle, it is
-  cleared.
+* read-back valid is cleared by every CMD write with the READ opcode, also
+  one that is dropped because the FIFO is full, and set when a READ's data has
+  been captured into READBACK. When both happen in one cycle, it is cleared.
+  A READ that is discarded after a command error never sets it, so wait for
+  read-back valid or any command error bit.
 
 STATUS bits are sticky and write-one-to-clear. A hardware set wins over a
 clear in the same cycle. Bits 3:0 are command errors. While any of them is
@@ -504,6 +506,13 @@ A table image occupies DATA words 0 to ceil(bits / 32) - 1, with image bit i
 in bit i mod 32 of word i / 32. The staging buffer keeps its contents after a
 WRITE, so only the words that change need to be written again. It is cleared
 by reset and by a STATUS write that clears a command error.
+
+A WRITE, READ or FLIP stays at the head of the FIFO until it can start, and
+a WRITE or READ copies the staging buffer in the cycle it leaves the FIFO. No
+command waits anywhere else, so a command error discards every command that
+has not started. The copy of a double-buffered table that a WRITE changes is
+the next epoch at the time of its slot, which is always the epoch the host
+intended, because FLIP waits for every slot.
 
 A slot is one cycle in which no key is accepted. The engine asks for a slot
 when it starts a WRITE or READ, and the slot follows one cycle later. The
@@ -909,10 +918,12 @@ Recovery from a command error
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 #. Wait until ENGINE busy is clear. A FLIP that was taken before the error
-   completes its drain and retire copy.
-#. Read ENGINE epoch.
+   completes its drain and retire copy, and the entries behind it are
+   discarded.
+#. Read ENGINE epoch. Read it only while the engine is idle.
 #. Write STATUS with the set error bits. This empties the FIFO and the
-   staging buffer.
+   staging buffer. Clearing earlier is also safe, because of this flush, but
+   the epoch must still be read once the engine is idle.
 #. If the epoch is the one you started the update in, send the whole update
    again. If the epoch has moved on, the FLIP ran. Send only the retire
    writes, which must always be safe to repeat.
@@ -950,6 +961,13 @@ Where requests meet
      - Read-back valid is clear
    * - Result handshake and key handshake in one cycle
      - Both are taken. The returned credit can be used from the next cycle
+
+Drain bound
+~~~~~~~~~~~
+
+Once the sink stays ready, a FLIP's drain ends within 44 + 64 + 1 cycles.
+Under a stalled sink the drain waits, and the FLIP completes once the sink
+resumes. The protocol models in ``protocol_model.rst`` check both.
 
 Reset
 -----

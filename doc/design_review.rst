@@ -1,0 +1,158 @@
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases
+through it: operations that meet on the same state, full queues, errors and
+resets in mid-operation, and the latency and capacity budgets. Each finding
+below has a failing case, its severity, the fix that the design carries and the
+test or run that covers it. Test names are those of ``dv/tests/list.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - With one referenced destination prefix (2001:db8::/32), an ID group of
+       one member gets zero bits, so its label is empty like "no match" and a
+       deny rule on it matches a key to 2600::1. An only child inherits its
+       parent's label in the same way.
+     - serious
+     - Every ID has at least one bit, so a label is strictly longer than its
+       nearest referenced ancestor's. The host rejects two prefixes with the
+       same label and length.
+     - ``host_model`` (single prefix, only child, encoder example),
+       ``top_corners``
+   * - R2
+     - A key under an ancestor only, padded with zeros, equals the first bits
+       of a descendant's label (basic scheme: 0000000 against 00000) and
+       matches rules of a prefix that does not contain its address.
+     - serious
+     - Both label lengths travel with the key. A cared label bit matches only
+       where the key's length covers it.
+     - ``match_unit``, ``top_corners``
+   * - R3
+     - A delete-mark WRITE with a bad table code is discarded and the FLIP
+       behind it still runs. Under a long sink stall, DATA word k of a retire
+       rewrite is dropped at a full FIFO while the later words and the WRITE
+       get in.
+     - serious
+     - A command error halts the engine. Every later entry, FLIP included, is
+       discarded until STATUS is cleared. FIFO_FREE shows the free places.
+     - ``engine_unit``, ``top_cmd_errors``, ``top_flip_stall``
+   * - R4
+     - Keys hit rules 5, 9, 5 back to back and the third reads the counter
+       before the first writes it. A READ-clear between two keys on one rule
+       loses a count or has its clear overwritten.
+     - serious
+     - The counter bypass forwards the youngest of every update between read
+       and write. A counter READ runs through the counter pipeline as a
+       pseudo-key and forwards zero when clearing.
+     - ``match_unit``, ``top_counters``
+   * - R5
+     - A full re-encode changes every label. With one label per result entry
+       every result block, and so every node up to the root, must be copied,
+       which needs twice the words at one stage.
+     - serious
+     - Each result entry holds a label and length per epoch. A re-encode
+       rewrites the next-epoch half in place.
+     - ``top_reencode``
+   * - R6
+     - 1,600 rules reference re-encoded prefixes and each needs a new entry of
+       the same priority, with 448 entries free.
+     - serious
+     - Each rule holds its label value and care per epoch. A re-encode
+       rewrites the next-epoch half in place and the retire copy makes both
+       halves equal.
+     - ``top_reencode``
+   * - R7
+     - Host routes in 8,192 /64s need a node per /64 at every depth from 8 to
+       15, and 8,192 random hosts in 32 /64s need about 5,200 nodes at one
+       depth, against 1,024 words per stage.
+     - serious
+     - Leaf records, four to a word, replace single-prefix subtrees. Each
+       entry states its depth, so the host places it in any stage after its
+       parent's.
+     - ``host_model`` (capacity shapes), ``top_capacity``
+   * - R8
+     - With keys every cycle, a slot granted in the cycle it is asked for
+       meets a key already accepted through the registered ready, and that key
+       leaves at cycle 45.
+     - minor
+     - Slots are planned one cycle ahead and ``key_ready_o`` is low in the
+       slot cycle.
+     - ``frontend_unit``, ``top_throughput`` (latency check under updates)
+   * - R9
+     - A FLIP right behind a write, with no traffic, drains at once and the
+       retire copy runs before the write lands, so the write is lost after
+       the next FLIP.
+     - minor
+     - A FLIP waits until every earlier slot has passed its table.
+     - ``engine_unit``, ``top_flip_behind_write``
+   * - R10
+     - The default bank mask was both all ones and cleared after reset, and
+       every key after reset found an invalid root and set epoch fault.
+     - minor
+     - Default masks reset to all ones. An empty root is an empty table, not a
+       fault.
+     - ``top_first_keys``
+   * - R11
+     - A rule written at a reused index starts from the deleted rule's count.
+     - minor
+     - The host clears the counter with READ-clear before the FLIP that makes
+       the index valid.
+     - ``top_counters``
+   * - R12
+     - With one buffer for staging and the write bus, a stage-15 node write
+       every 64 cycles leaves no margin.
+     - minor
+     - The slot bus is a register separate from the staging buffer.
+     - ``engine_unit``, ``top_throughput``
+   * - R13
+     - The result-pointer path (SRAM output, bit selects, longest match,
+       rank, 14-bit add) is about 2.3 ns over a two-cycle stage of 2.2 ns.
+     - minor
+     - The result-base add may finish in the next step.
+     - ``make synth``
+   * - R14
+     - Hosts ::1 and ::2 in each of 4,096 /64s differ only in byte 15, so no
+       leaf record can be used and each /64 needs nodes at depths 8 to 15.
+       Stage 15 fills at the 1,025th /64.
+     - serious
+     - A bitmap node compares up to eight skipped address bytes, so a chain
+       of single-child nodes takes one word.
+     - ``host_model`` (capacity shapes), ``top_capacity``
+   * - R15
+     - The FIFO is full with FLIP at its head. A retire DATA word is dropped,
+       the WRITE behind it gets in, and the host clears overflow during the
+       drain. The WRITE then runs with a stale word and rewrites a live node.
+     - serious
+     - A STATUS write that clears a command error also empties the command
+       FIFO and the staging buffer.
+     - ``top_flip_stall``, ``engine_unit``, protocol model
+   * - R16
+     - After a command error the host cannot tell whether the FLIP ran, and
+       resending the update can flip back to an epoch with broken trie
+       entries.
+     - serious
+     - ENGINE shows the current epoch and a busy bit. Recovery resends the
+       whole update when the epoch is unchanged and only the retire writes
+       otherwise.
+     - ``top_flip_stall``, protocol model
+   * - R17
+     - A host that polls FIFO_FREE for READ completion reads READBACK before
+       the slot reaches the counter, books the previous value and loses a
+       cleared count.
+     - serious
+     - ENGINE read-back valid is cleared when a READ is pushed and set when
+       its data is captured.
+     - ``top_counters``
+
+One finding was checked and is not a fault. The counter memory was read as one
+port, but the ASAP7 register-file macro has separate read and write clocks,
+addresses and enables in its Liberty and LEF views. The project's own
+simulation model follows those views.
