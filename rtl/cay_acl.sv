@@ -77,8 +77,11 @@ module cay_acl
   logic           drain_pending;
 
   // Pipeline between units
+  // Without the source trie or the ranges some of these bits have no reader
+  /* verilator lint_off UNUSEDSIGNAL */
   cay_trie_req_t  trie_req;
   cay_range_req_t range_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   cay_side_t      side;
   cay_label_t     src_label;
   cay_label_t     dst_label;

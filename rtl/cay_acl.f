@@ -1,0 +1,5 @@
++incdir+.
+-y .
++libext+.sv
+cay_acl_pkg.sv
+cay_acl.sv

@@ -1,0 +1,37 @@
+// Pipeline delay line
+
+`include "cay_assert.svh"
+
+module cay_delay_line #(
+    parameter int unsigned Width = 8,
+    parameter int unsigned Depth = 1
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [Width-1:0] data_i,
+    output logic [Width-1:0] data_o
+);
+
+  if (Depth == 0) begin : gen_wire
+    assign data_o = data_i;
+  end else begin : gen_stages
+    logic [Depth-1:0][Width-1:0] stage_q;
+
+    // Shift one stage a cycle
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stage_q <= '0;
+      end else begin
+        stage_q[0] <= data_i;
+        for (int unsigned i = 1; i < Depth; i++) begin
+          stage_q[i] <= stage_q[i-1];
+        end
+      end
+    end
+
+    assign data_o = stage_q[Depth-1];
+  end
+
+  `CAY_ASSERT_INIT(WidthValid, Width >= 1)
+
+endmodule

@@ -1,0 +1,16 @@
+`verilator_config
+
+// Padding bits of the last macro column are written as zero and never read
+lint_off -rule UNUSEDSIGNAL -file "*/cay_sram_sp.sv" -match "*rdata_padded*"
+
+// A delay line of depth zero is a wire and has no use for its clock and reset
+lint_off -rule UNUSEDSIGNAL -file "*/cay_delay_line.sv" -match "*clk_i*"
+lint_off -rule UNUSEDSIGNAL -file "*/cay_delay_line.sv" -match "*rst_ni*"
+
+// rst_ni is the asynchronous reset of the flops and also the disable condition
+// of every concurrent assertion, which Verilator reads as a synchronous use
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
+
+// The package names every width and latency of the design, and a build that
+// leaves out a unit does not use all of them
+lint_off -rule UNUSEDPARAM -file "*/cay_acl_pkg.sv"
