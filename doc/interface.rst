@@ -701,7 +701,9 @@ address byte d holds positions 8d to 8d+7.
 A key's walk starts at the root of its epoch. A root whose valid bit is clear
 is an empty table: the key gets length 0 and no fault. A bitmap node of depth d
 and skip s first compares address bytes d-s to d-1 with its skip bytes. A
-mismatch ends the walk. The node then uses address byte d (value b):
+mismatch ends the walk with the best match so far and is not a fault. The root
+is a bitmap node too, and its depth and skip are used in the same way. The node
+then uses address byte d (value b):
 
 * Internal match. For j = 1 to 8, let v be the top j bits of b. If internal
   bit 2^j - 2 + v is set, the prefix of length 8d + j matches. The largest
@@ -714,7 +716,9 @@ mismatch ends the walk. The node then uses address byte d (value b):
   bits from 64c to b - 1. For a node chunk the index is a word of that stage.
   For a leaf chunk it is a leaf record index r, in word r / 4 as record
   r mod 4.
-* A depth-15 node has no children.
+* A depth-15 node has no children. A chunk's stage must be greater than the
+  stage that holds the node, and a result base of a 64-bit group with no set
+  internal bit is never used.
 
 A leaf record of length L (9 to 128) matches when address positions 8 to L - 1
 equal its ``bits`` field (``bits`` holds address bits 119:0). A match replaces
@@ -878,8 +882,11 @@ Each rule has a 64-bit packet counter that counts the keys the rule wins.
 Counters read as zero after reset without any host action. A READ of
 ``COUNTER`` runs in its slot like a key: it counts every key accepted before
 the slot and none accepted after it. With clear set, the counter restarts from
-zero for the keys behind the slot. Wait for read-back valid before you read
-READBACK 0 (low half) and READBACK 1 (high half) or push another READ.
+zero for the keys behind the slot. Each READ overwrites the READBACK registers
+when its slot passes the table, so READs may follow each other back to back
+when you do not need their data (clearing counters, for example). To use the
+data, wait for read-back valid before you read READBACK 0 (low half) and
+READBACK 1 (high half) and before you push the next READ.
 
 Errors
 ------

@@ -1,0 +1,3 @@
++incdir+.
+cay_tb_pkg.sv
+cay_host_tb.sv
