@@ -1,0 +1,1 @@
+dv/tb/cay_frontend_tb.sv
