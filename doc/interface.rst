@@ -443,8 +443,8 @@ Every ready is low in reset and until ENGINE init done is set.
    * - Write to a read-only register
      - SLVERR
      - None
-   * - Read or write of an unmapped address (including DATA k and READBACK k
-       with k over 32)
+   * - Read or write of an unmapped or unaligned address (including DATA k
+       and READBACK k with k over 32)
      - SLVERR
      - None, read data zero
    * - Write to CMD or DATA k while FIFO_FREE is zero

@@ -91,7 +91,10 @@ module cay_fifo #(
   `CAY_ASSERT_KNOWN(ControlKnown, {flush_i, push_i, pop_i})
   `CAY_ASSERT(NoOverflow, (push_i && full_o) |-> pop_i)
   `CAY_ASSERT(NoUnderflow, pop_i |-> !empty_o)
-  `CAY_ASSERT(CountInRange, count_q <= CountWidth'(Depth))
+  // The count check is constant when Depth is one less than a power of two
+  if (Depth + 1 != 2 ** CountWidth) begin : gen_count_check
+    `CAY_ASSERT(CountInRange, count_q <= CountWidth'(Depth))
+  end
 
 `ifndef SYNTHESIS
   localparam int unsigned SumWidth = CountWidth + 1;

@@ -1,0 +1,1 @@
+cay_engine_tb.sv
