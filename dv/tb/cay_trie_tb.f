@@ -1,0 +1,2 @@
+cay_trie_tb_pkg.sv
+cay_trie_tb.sv

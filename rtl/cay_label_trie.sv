@@ -1,0 +1,155 @@
+// Label trie
+
+`include "cay_assert.svh"
+
+module cay_label_trie
+  import cay_acl_pkg::*;
+#(
+    parameter bit          Direction = 1'b0,
+    parameter int unsigned Words     = StageWords,
+    parameter int unsigned Results   = ResultEntries
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          epoch_i,
+    input  cay_pipe_ctl_t                 ctl_i,
+    input  logic          [AddrWidth-1:0] addr_i,
+    output cay_label_t                    label_o,
+    input  cay_slot_bus_t                 slot_bus_i,
+    input  logic                          retire_i,
+    output logic                          rd_valid_o,
+    output cay_rdata_t                    rd_data_o,
+    output logic                          epoch_fault_o
+);
+
+  localparam cay_table_e RootTable = Direction ? TableDstRoot : TableSrcRoot;
+  localparam cay_table_e TrieTable = Direction ? TableDstTrie : TableSrcTrie;
+  localparam cay_table_e ResultTable = Direction ? TableDstResult : TableSrcResult;
+
+  // Walk state entering each stage, the last entry feeds the result table
+  cay_pipe_ctl_t [StageCount:1] ctl;
+  logic [StageCount:1] hit;
+  logic [StageCount:1][ResultIndexWidth-1:0] match_base;
+  logic [StageCount:1][ChunkBits-1:0] match_bits;
+  logic [StageCount:1] fault;
+
+  // The result table takes no address or child, because the walk has ended
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [StageCount:1][AddrWidth-1:0] addr;
+  logic [StageCount:1] walk;
+  cay_chunk_t [StageCount:1] target;
+  logic [StageCount:1][ChunkBits-1:0] target_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Read-back returns
+  logic root_rd_valid;
+  logic [TrieRootBits-1:0] root_rd_data;
+  logic [StageCount-1:1] stage_rd_valid;
+  logic [StageCount-1:1][TrieWordWidth-1:0] stage_rd_data;
+  logic result_rd_valid;
+  logic [TrieResultBits-1:0] result_rd_data;
+  logic [TrieWordWidth-1:0] stage_rd_merged;
+
+  // Root
+  cay_trie_root #(
+      .RootTable(RootTable)
+  ) u_root (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .epoch_i      (epoch_i),
+      .retire_i     (retire_i),
+      .slot_bus_i   (slot_bus_i),
+      .ctl_i        (ctl_i),
+      .addr_i       (addr_i),
+      .ctl_o        (ctl[1]),
+      .addr_o       (addr[1]),
+      .walk_o       (walk[1]),
+      .target_o     (target[1]),
+      .target_bits_o(target_bits[1]),
+      .hit_o        (hit[1]),
+      .match_base_o (match_base[1]),
+      .match_bits_o (match_bits[1]),
+      .fault_o      (fault[1]),
+      .rd_valid_o   (root_rd_valid),
+      .rd_data_o    (root_rd_data)
+  );
+
+  // SRAM stages
+  for (genvar s = 1; s < StageCount; s++) begin : gen_stage
+    cay_trie_stage #(
+        .Stage    (s),
+        .Words    (Words),
+        .TrieTable(TrieTable)
+    ) u_stage (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .slot_bus_i   (slot_bus_i),
+        .ctl_i        (ctl[s]),
+        .addr_i       (addr[s]),
+        .walk_i       (walk[s]),
+        .target_i     (target[s]),
+        .target_bits_i(target_bits[s]),
+        .hit_i        (hit[s]),
+        .match_base_i (match_base[s]),
+        .match_bits_i (match_bits[s]),
+        .fault_i      (fault[s]),
+        .ctl_o        (ctl[s+1]),
+        .addr_o       (addr[s+1]),
+        .walk_o       (walk[s+1]),
+        .target_o     (target[s+1]),
+        .target_bits_o(target_bits[s+1]),
+        .hit_o        (hit[s+1]),
+        .match_base_o (match_base[s+1]),
+        .match_bits_o (match_bits[s+1]),
+        .fault_o      (fault[s+1]),
+        .rd_valid_o   (stage_rd_valid[s]),
+        .rd_data_o    (stage_rd_data[s])
+    );
+  end
+
+  // Result table
+  cay_trie_result #(
+      .Results    (Results),
+      .ResultTable(ResultTable)
+  ) u_result (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .slot_bus_i   (slot_bus_i),
+      .ctl_i        (ctl[StageCount]),
+      .hit_i        (hit[StageCount]),
+      .match_base_i (match_base[StageCount]),
+      .match_bits_i (match_bits[StageCount]),
+      .fault_i      (fault[StageCount]),
+      .label_o      (label_o),
+      .epoch_fault_o(epoch_fault_o),
+      .rd_valid_o   (result_rd_valid),
+      .rd_data_o    (result_rd_data)
+  );
+
+  // Merge read-back returns, idle sources drive zero
+  always_comb begin
+    stage_rd_merged = '0;
+    for (int unsigned s = 1; s < StageCount; s++) begin
+      stage_rd_merged |= stage_rd_data[s];
+    end
+  end
+
+  assign rd_valid_o = root_rd_valid || (|stage_rd_valid) || result_rd_valid;
+  assign rd_data_o = cay_rdata_t'(root_rd_data) | cay_rdata_t'(stage_rd_merged)
+                   | cay_rdata_t'(result_rd_data);
+
+  `CAY_ASSERT_INIT(AddrBytesMatchStages_A, AddrWidth == 8 * StageCount)
+  `CAY_ASSERT_INIT(RootFitsBus_A, TrieRootBits <= StagingBits)
+
+  `CAY_ASSERT(OneReadReturn_A, $onehot0({root_rd_valid, stage_rd_valid, result_rd_valid}))
+  `CAY_ASSERT(ReadDataQuiet_A, !rd_valid_o |-> rd_data_o == '0)
+  `CAY_ASSERT(
+      TrieSlotStage_A,
+      ctl_i.slot && (slot_bus_i.op != SlotIdle) && (slot_bus_i.table_id == TrieTable) |-> slot_bus_i.index[StageAddrWidth+:StageIndexWidth] != '0)
+  `CAY_ASSERT(LabelLength_A, label_o.len <= LabelLenWidth'(LabelWidth))
+  `CAY_ASSERT(LabelZeroForBubbles_A,
+              !$past(ctl[StageCount].valid, 2) |-> (label_o == '0 && !epoch_fault_o))
+  `CAY_ASSERT_KNOWN(EpochFaultKnown_A, epoch_fault_o)
+  `CAY_ASSERT_KNOWN(RdValidKnown_A, rd_valid_o)
+
+endmodule
