@@ -14,3 +14,8 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
 // The package names every width and latency of the design, and a build that
 // leaves out a unit does not use all of them
 lint_off -rule UNUSEDPARAM -file "*/cay_acl_pkg.sv"
+
+// The array, and the resolve without counters, have no use for the clear flag
+// of the shared slot bus
+lint_off -rule UNUSEDSIGNAL -file "*/cay_tcam_array.sv" -match "*slot_bus_i*"
+lint_off -rule UNUSEDSIGNAL -file "*/cay_resolve.sv" -match "*slot_bus_i*"

@@ -1,0 +1,1 @@
+cay_match_tb.sv

@@ -1,0 +1,115 @@
+// Ternary match bank
+
+`include "cay_assert.svh"
+
+module cay_tcam_bank
+  import cay_acl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic test_en_i,
+
+    // Key operands, loaded only for keys that enable this bank
+    input logic            load_i,
+    input cay_search_key_t key_i,
+    input cay_label_pair_t cover_i,
+    input logic            key_epoch_i,
+
+    // Entry updates
+    input logic                                   write_i,
+    input logic             [EntryIndexWidth-1:0] entry_i,
+    input logic                                   retire_i,
+    input logic                                   write_fields_i,
+    input logic             [                1:0] write_label_i,
+    input logic             [                1:0] write_valid_i,
+    input logic             [                1:0] copy_half_i,
+    input cay_rule_fields_t                       value_i,
+    input cay_rule_fields_t                       care_i,
+    input cay_label_pair_t                        label_value_i,
+    input cay_label_pair_t                        label_care_i,
+    input logic                                   wvalid_i,
+
+    // Valid bits of entry_i, for read-back
+    output logic [1:0] entry_valid_o,
+
+    // Hits, one cycle after the operands
+    output logic [BankEntries-1:0] hits_o
+);
+
+  logic                                   active_q;
+  logic                                   operand_clk;
+  cay_search_key_t                        key_q;
+  cay_label_pair_t                        cover_q;
+  logic                                   epoch_q;
+  logic            [BankEntries-1:0]      select;
+  logic            [BankEntries-1:0]      match;
+  logic            [BankEntries-1:0][1:0] entry_valid;
+  logic            [BankEntries-1:0]      hits_q;
+
+  // Hold operands so a disabled bank does not toggle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= load_i;
+    end
+  end
+
+  cay_clock_gate u_operand_gate (
+      .clk_i    (clk_i),
+      .en_i     (load_i),
+      .test_en_i(test_en_i),
+      .clk_o    (operand_clk)
+  );
+
+  always_ff @(posedge operand_clk) begin
+    if (load_i) begin
+      key_q   <= key_i;
+      cover_q <= cover_i;
+      epoch_q <= key_epoch_i;
+    end
+  end
+
+  // Decode the written entry
+  always_comb begin
+    select = '0;
+    select[entry_i] = write_i;
+  end
+
+  // Instantiate entries
+  for (genvar e = 0; e < BankEntries; e++) begin : gen_entry
+    cay_tcam_entry u_entry (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .test_en_i     (test_en_i),
+        .select_i      (select[e]),
+        .retire_i      (retire_i),
+        .write_fields_i(write_fields_i),
+        .write_label_i (write_label_i),
+        .write_valid_i (write_valid_i),
+        .copy_half_i   (copy_half_i),
+        .value_i       (value_i),
+        .care_i        (care_i),
+        .label_value_i (label_value_i),
+        .label_care_i  (label_care_i),
+        .wvalid_i      (wvalid_i),
+        .key_i         (key_q),
+        .cover_i       (cover_q),
+        .key_epoch_i   (epoch_q),
+        .match_o       (match[e]),
+        .valid_o       (entry_valid[e])
+    );
+  end
+
+  // Register hits, none for a disabled bank
+  always_ff @(posedge clk_i) begin
+    hits_q <= active_q ? match : '0;
+  end
+
+  assign hits_o        = hits_q;
+  assign entry_valid_o = entry_valid[entry_i];
+
+  `CAY_ASSERT(OneEntryWritten_A, $onehot0(select))
+  `CAY_ASSERT(NoHitsWhenIdle_A, !$past(active_q) |-> hits_q == '0)
+
+endmodule
