@@ -26,13 +26,15 @@ BUILD_ARGS_macros := -F $(RTL_LIST) +define+CAY_USE_MACROS $(MACRO_MODELS)
 LINT_BUILDS := default min macros
 ELAB_BUILDS := default min
 
-.PHONY: help lint elab test model synth clean
+.PHONY: help lint elab test model formal mutants synth clean
 
 help:
 	@echo "make lint    Verilator -Wall and slang on every build of $(TOP)"
 	@echo "make elab    Yosys elaboration with latch, loop and driver checks"
 	@echo "make test    simulation tests of dv/tests/list.txt, TEST_ARGS passed to dv/run_tests.py"
 	@echo "make model   protocol models (outside CI)"
+	@echo "make formal  SymbiYosys proofs of dv/formal"
+	@echo "make mutants one-line RTL faults of dv/mutants/mutants.tsv against their tests"
 	@echo "make synth   ORFS synthesis on ASAP7 and timing at the slow corner"
 
 lint: $(addprefix lint-,$(LINT_BUILDS))
@@ -75,6 +77,12 @@ test:
 
 model:
 	bash dv/model/run_model.sh
+
+formal:
+	bash dv/formal/run_formal.sh
+
+mutants:
+	python3 dv/mutants/run.py $(MUTANT_UNITS)
 
 synth:
 	@test -f $(FLOW_HOME)/Makefile || { echo "ORFS not found in $(FLOW_HOME)"; exit 1; }

@@ -308,8 +308,11 @@ module cay_key_frontend
   `CAY_ASSERT(TrieNotBoth_A, !(trie_req_o.ctl.valid && trie_req_o.ctl.slot))
   `CAY_ASSERT(RangeNotBoth_A, !(range_req_o.ctl.valid && range_req_o.ctl.slot))
   `CAY_ASSERT(SideNotBoth_A, !(side_o.ctl.valid && side_o.ctl.slot))
-  `CAY_ASSERT(KeyReachesTrie_A, trie_req_o.ctl.valid == $past(accept_o, AtTrie))
-  `CAY_ASSERT(MarkerReachesTrie_A, trie_req_o.ctl.slot == $past(slot_grant_o, AtTrie))
+  // Look back only over cycles out of reset, because reset clears the words in flight
+  `CAY_ASSERT(KeyReachesTrie_A,
+              $past(rst_ni, 1) && $past(rst_ni, AtTrie) |-> trie_req_o.ctl.valid == $past(accept_o, AtTrie))
+  `CAY_ASSERT(MarkerReachesTrie_A,
+              $past(rst_ni, 1) && $past(rst_ni, AtTrie) |-> trie_req_o.ctl.slot == $past(slot_grant_o, AtTrie))
   `CAY_ASSERT(BankOneHot_A, $onehot0(class_first))
   `CAY_ASSERT(ReadDataQuiet_A, !rd_valid_o |-> (rd_data_o == '0))
 

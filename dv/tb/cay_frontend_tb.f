@@ -1,1 +1,1 @@
-dv/tb/cay_frontend_tb.sv
+cay_frontend_tb.sv

@@ -1,0 +1,244 @@
+Formal proofs
+=============
+
+The formal proofs cover the properties that random simulation reaches least
+often: order through the FIFOs, ownership of the update slot, keys and credits
+that must be neither lost nor counted twice, and progress within a bound. Each
+proof is a property wrapper in ``dv/formal/`` that instantiates one unit and
+leaves its inputs free, apart from the assumptions listed for it. Helper
+registers in the wrapper hold whatever a property needs from earlier cycles,
+so every property that SymbiYosys proves is a single expression. The wrapper
+keeps the same properties as concurrent SVA for Verilator under
+``ifndef FORMAL``.
+
+Every proof starts with reset asserted in its first cycle. After that, reset
+is a free input and may assert in any cycle, so the properties also hold across
+a reset in mid-traffic.
+
+Running the proofs
+------------------
+
+You run every proof with ``make formal``, which calls
+``dv/formal/run_formal.sh``. The script runs each ``.sby`` file in
+``dv/formal/`` into its own folder under ``build/formal/``, prints one line per
+proof with its verdict and run time, and ends with a count of passed and failed
+proofs. A proof passes only when SymbiYosys reports PASS. A counterexample, an
+undecided induction step, a crash or a time-out (30 minutes, or
+``FORMAL_TIMEOUT`` seconds) is a failure, and the script then exits non-zero.
+The five proofs take a few minutes together.
+
+Every wrapper reads the RTL with ``SYNTHESIS`` defined, which removes the
+units' own assertions, because Yosys does not read SVA implications. Those
+assertions still run in every simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Engine
+     - Depth
+     - Sizes
+   * - ``cay_fifo``
+     - ``cay_fifo``
+     - abc pdr
+     - Unbounded
+     - ``Depth`` 4, ``Width`` 3
+   * - ``cay_frontend``
+     - ``cay_key_frontend``
+     - abc pdr
+     - Unbounded
+     - Full size, 64 credits
+   * - ``cay_engine_epoch``
+     - ``cay_update_engine``
+     - abc pdr
+     - Unbounded
+     - ``TrieWords`` 4, ``TrieResults`` 8, results within 8 cycles
+   * - ``cay_engine_slot``
+     - ``cay_update_engine``
+     - smtbmc yices, k-induction
+     - Unbounded (induction at k = 4)
+     - As ``cay_engine_epoch``, full 1,056-bit slot bus
+   * - ``cay_window``
+     - ``cay_reg_window``
+     - abc pdr
+     - Unbounded
+     - Full size, 64-entry command FIFO
+
+Command FIFO
+------------
+
+The wrapper ``cay_fifo_props`` follows one marked entry. The environment pushes
+the mark value exactly once, at a time it chooses freely, and never pushes it
+at any other time. The wrapper counts how many entries are ahead of the mark
+and checks the pop that takes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``CountMatches_P``
+     - ``count_o`` equals pushes minus pops since reset or the last flush
+   * - ``FullMatches_P``, ``EmptyMatches_P``
+     - ``full_o`` and ``empty_o`` agree with ``count_o``
+   * - ``MarkInside_P``
+     - The marked entry stays inside the FIFO until it is popped
+   * - ``MarkInOrder_P``
+     - The pop that takes the marked entry returns the mark value, after
+       exactly the entries pushed before it
+   * - ``NoOtherCopy_P``
+     - No other pop returns the mark value
+   * - ``FlushEmpties_P``
+     - The FIFO is empty in the cycle after a flush, and a push in the flush
+       cycle is dropped
+
+Because the time of the marked push is free, these properties cover every
+entry, so no entry is lost, duplicated or reordered. The environment never pops
+an empty FIFO and pushes into a full one only while it pops. Depths other than
+4 are not proved. The command FIFO of the register window uses depth 64, and
+its full flag and count are covered by the window proof and by simulation.
+
+Key admission
+-------------
+
+The wrapper ``cay_frontend_props`` counts keys accepted and not yet returned.
+It assumes that a credit comes back only for such a key, and that while any
+key is out a credit comes back at least once every 4 cycles (``ReturnGap``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``OutstandingBounded_P``
+     - Keys accepted minus credits returned never exceeds 64
+   * - ``ReadyLowInSlot_P``
+     - ``key_ready_o`` is low in the cycle after every ``slot_req_i``
+   * - ``GrantAfterRequest_P``
+     - ``slot_grant_o`` equals ``slot_req_i`` of the cycle before
+   * - ``ReadyLowInReset_P``
+     - ``key_ready_o`` is low while ``rst_ni`` is low
+   * - ``ReadyInTime_P``
+     - With ``enable_i`` high and no slot request, ``key_ready_o`` is low for
+       at most 4 cycles in a row
+
+The bound of 4 cycles is tight. A run with a bound of 3 ends in a
+counterexample after 64 accepted keys. The proof leaves out the class table,
+the skid register contents and the delay lines, which carry no admission state
+and are checked by the front-end and top-level tests.
+
+Epoch controller and update slots
+---------------------------------
+
+The wrapper ``cay_engine_props`` leaves the command stream free, so the head
+entry may change without a pop, as no FIFO would allow. It grants every slot in
+the cycle after its request, as the key admission proof shows the front end
+does, and ties the key epoch to ``epoch_o``. The result stream is assumed to
+return only keys that are in flight, in key order, and each within 8 cycles of
+its accept (``ReturnBound``). The engine's own in-flight counters are not read.
+The wrapper keeps its own per epoch.
+
+The epoch properties are proved by ``cay_engine_epoch``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``RetireDrained_P``
+     - ``retire_o`` is high only while no key of the old epoch is in flight
+   * - ``RetireAfterFlip_P``
+     - Every retire follows an epoch change, with at most one retire per flip
+   * - ``RetireEndsDrain_P``
+     - ``retire_o`` is high in exactly the cycle after drain pending falls
+   * - ``EpochOnlyOnFlip_P``
+     - ``epoch_o`` changes only in the cycle after a FLIP is taken with no
+       error pending
+   * - ``FlipChangesEpoch_P``
+     - Every FLIP taken with no error pending changes ``epoch_o``
+   * - ``FlipAfterRetire_P``
+     - A FLIP is taken only once the previous flip has retired, possibly in
+       the same cycle as that retire
+   * - ``DrainInTime_P``
+     - Drain pending stays high for at most 9 cycles (``ReturnBound`` + 1)
+
+The slot properties are proved by ``cay_engine_slot``. Induction needs helper
+invariants that tie the wrapper's hold timer and wait counter to the engine's
+grant flag and hold counter, and these are proved in the same run. This proof
+assumes the drain bound that ``cay_engine_epoch`` proves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``NoRequestWhileHeld_P``
+     - No slot request from the request cycle until 44 cycles after its grant
+   * - ``RequestCarriesOp_P``
+     - Every request drives a WRITE or READ on the slot bus
+   * - ``BusStableWhileHeld_P``
+     - The whole slot bus, data included, keeps its request-cycle value until
+       44 cycles after the grant
+   * - ``BusEpochNext_P``
+     - The slot bus epoch is the next epoch while the slot is held
+   * - ``FlipWaitsForSlot_P``
+     - No FLIP is taken while a slot is held
+   * - ``FlipStartsInTime_P``
+     - A FLIP at the head, with no flush or error pending, waits at most 45
+       cycles (``SlotHoldCycles`` + 1)
+
+A FLIP therefore retires at most 45 + 1 + 9 cycles after it reaches the head
+when every result returns within 8 cycles. The bounds
+of 9 and 45 are tight, because a run with a drain bound of 8 ends in a
+counterexample and the simulation reaches both values. The drain bound of the
+full block, 44 + 64 + 1 cycles from the interface specification, depends on
+the pipeline and the result queue. It is checked by the protocol models and the
+top-level tests, not here. The proofs leave out the contents of the staging
+buffer, the read-back path, and which commands are classed as invalid or out of
+range.
+
+Register window
+---------------
+
+The wrapper ``cay_window_props`` reads ``status_q`` and ``irq_enable_q``
+inside the window. It assumes that ``init_done_i`` is low while ``rst_ni`` is
+low, which holds at the top level because init done comes from a reset flop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``SetWinsOverClear_P``
+     - A hardware set of a STATUS bit in the cycle of a write-one-to-clear of
+       that bit leaves it set
+   * - ``FlushOnErrorClear_P``
+     - ``flush_o`` is high in exactly the cycles in which a write to STATUS
+       with any of bits 3:0 set is taken
+   * - ``IrqMatchesStatus_P``
+     - ``irq_o`` equals ``(STATUS & IRQ_ENABLE) != 0`` in every cycle
+   * - ``NoReadyInReset_P``, ``NoValidInReset_P``
+     - No AXI ready or valid output is high while ``rst_ni`` is low
+   * - ``NoReadyBeforeInit_P``
+     - No AXI ready is high before init done
+
+The overflow bit is set only by a CMD or DATA write, and only one AXI write is
+taken per cycle, so it can never meet a clear in the same cycle. The proof
+leaves out read data, responses and the FIFO contents.
+
+Simulation of the same properties
+---------------------------------
+
+The test ``formal_sim`` (testbench ``dv/formal/cay_formal_sim_tb.sv``) drives
+all four wrappers for 5,000 cycles with random legal stimulus. It pulses reset
+in mid-traffic, and it turns each assumption into an assertion on the
+stimulus. The test fails if any SVA fires, or if any of these never happens:
+a marked pop, a flush of a non-empty FIFO, credits exhausted, a slot, a flip, a
+retire, a FLIP held behind a slot for 44 cycles, a set meeting a clear, and an
+interrupt.
+
+Note that Verilator 5.052 does not report a failure of a property whose
+antecedent spans several cycles and whose consequent is an ``||`` (for example
+``a [*2] |=> (!a || b)``). The SVA in these wrappers therefore write such
+consequents as ``!(x && y)``.

@@ -1,0 +1,16 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS -I . --top cay_engine_props -G TrieWords=4 -G TrieResults=8 -G EpochChecks=0 cay_acl_pkg.sv cay_update_engine.sv cay_engine_props.sv
+prep -top cay_engine_props
+
+[files]
+../../rtl/cay_assert.svh
+../../rtl/cay_acl_pkg.sv
+../../rtl/cay_update_engine.sv
+cay_engine_props.sv

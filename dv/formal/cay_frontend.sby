@@ -1,0 +1,16 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS -I . --top cay_frontend_props cay_acl_pkg.sv cay_delay_line.sv cay_key_frontend.sv cay_frontend_props.sv
+prep -top cay_frontend_props
+
+[files]
+../../rtl/cay_assert.svh
+../../rtl/cay_acl_pkg.sv
+../../rtl/cay_delay_line.sv
+../../rtl/cay_key_frontend.sv
+cay_frontend_props.sv

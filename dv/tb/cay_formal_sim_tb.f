@@ -1,0 +1,5 @@
+../formal/cay_fifo_props.sv
+../formal/cay_frontend_props.sv
+../formal/cay_engine_props.sv
+../formal/cay_window_props.sv
+../formal/cay_formal_sim_tb.sv
