@@ -39,7 +39,9 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique",
     "--x-initial", "unique",
     "--timescale", "1ns/1ps",
-    "-CFLAGS", "-O2",
+    # gcc -O2 takes up to half an hour on the testbench classes, and -O1 runs
+    # the tests about as fast
+    "-CFLAGS", "-O1",
 ]
 
 

@@ -1060,7 +1060,10 @@ module cay_frontend_tb;
     end
     $display("cay_frontend_tb: seed %0d", seed);
 
-    // Start in reset with keys offered
+    // Start in reset with keys offered; give reset an edge, because an
+    // asynchronous reset that starts low never fires in simulation
+    rst_ni        = 1'b1;
+    #1;
     rst_ni        = 1'b0;
     key_valid     = 1'b0;
     key           = '0;

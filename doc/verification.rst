@@ -1,0 +1,162 @@
+Verification
+============
+
+The block is verified against one transaction-level reference model. The model
+is a linear search over the raw rules valid in the key's epoch, and the lowest
+index wins. It never sees a label, a range slot, a class or a bank, so every
+step that turns addresses and ports into the search key is checked end to end.
+The model, the host model and the top-level tests are written from
+``interface.rst`` and the top-level ports, without the RTL bodies. Expected
+values always come from the model or from an independent implementation in the
+testbench, never from the design.
+
+The testbench is plain SystemVerilog under Verilator, with classes, queues and
+tasks. Every test runs with assertions on, from random initial state of flops
+and SRAMs (``--x-initial unique`` and ``+verilator+rand+reset+2``), on a fixed
+seed.
+
+Models
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - File
+     - Job
+   * - Reference model
+     - ``dv/tb/cay_tb_rules.svh``
+     - Raw rules, rule sets per epoch and the linear-search classifier
+   * - Label encoder
+     - ``dv/tb/cay_tb_encoder.svh``
+     - Basic, exclusive and adaptive schemes of "Scalable Packet
+       Classification for IPv6 by Using Limited TCAMs", section 2, with every
+       ID at least one bit and a 20-bit budget
+   * - Trie image builder
+     - ``dv/tb/cay_tb_trie.svh``
+     - Bitmap nodes, leaf words, skip bytes, roots and results, placed over
+       stages 1 to 15
+   * - Host model
+     - ``dv/tb/cay_tb_host.svh``
+     - Rule, class, range and action images, bank masks and make-before-break
+       command sequences
+   * - Image model
+     - ``dv/tb/cay_tb_image.svh``
+     - Applies a command stream to a software copy of the tables, walks the
+       tries as specified, and flags any write that changes what the current
+       epoch sees
+   * - Key source, result sink, AXI master, scoreboard
+     - ``dv/tb/cay_acl_tb*.sv*``
+     - Flows drawn from the rule set with random gaps, random and long sink
+       stalls, AXI4-Lite with FIFO_FREE flow control, and the checks below
+
+The scoreboard checks that every result equals the reference model's answer in
+that result's epoch, that results leave in key order with none lost or
+duplicated (by tag), that a key's epoch is the old one when it was accepted
+before the FLIP was pushed and the new one once ENGINE shows the new epoch and
+never goes back, and that the latency is exactly 44 cycles whenever the result
+queue is empty.
+
+Test plan
+---------
+
+Every test is listed in ``dv/tests/list.txt`` and run by ``make test``. Tests
+whose names end in ``_min`` run the smallest build, where the source trie,
+the ranges and the counters are absent and the tests check the reduced
+behaviour.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``wrappers``, ``wrappers_macros``
+     - SRAM, FIFO, delay line and clock gate wrappers, behavioural and tiled
+       over the ASAP7 macro models, against a plain array model
+   * - ``host_model``
+     - Encoder example (maximum lengths 7, 6 and 4), budget rejection, single
+       prefix and only child, image packing against the specification, the
+       four 8,192-prefix capacity shapes walked against a plain longest-prefix
+       match, make-before-break sequences checked by the image model
+   * - ``frontend_unit``
+     - Admission and credits, one key per cycle, slot planning, epoch stamp,
+       class table priority and ternary match, default masks, range edges,
+       double buffers and retire, reset in mid-traffic
+   * - ``trie_unit``, ``trie_unit_macros``
+     - Random prefix sets with /0, /128, every length mod 8, leaves, skip
+       nodes and stage jumps, both epochs, epoch faults, empty roots, keys
+       next to a slot that rewrites their path, read-back
+   * - ``match_unit``
+     - Label qualification, priority in and across banks, disabled banks,
+       both epochs and retire, actions and default actions, counters with
+       interleaved flows and READ-clear at every offset, 44-cycle timing,
+       counter clearing after reset
+   * - ``engine_unit``
+     - Slot timing and hold, staging during a held slot, FLIP behind slots in
+       flight, drain under a long sink stall, retire, halt and discard, every
+       invalid and range case, read-back capture
+   * - ``formal_sim``
+     - The SVA form of the formal properties (``formal.rst``) under random
+       legal stimulus, with resets in mid-traffic
+   * - ``acl_reg_access``
+     - Identification, ENGINE, unmapped and read-only accesses, IRQ_ENABLE,
+       STATUS write-one-to-clear against a hardware set, ``irq_o``
+   * - ``acl_first_keys``
+     - First keys after reset miss with the default action and set no status
+       bit, a key and an AXI access in the first cycle the block is open
+   * - ``acl_cmd_errors``
+     - Invalid opcode and table, absent tables, out-of-range indexes, FIFO
+       overflow, the halt discarding a FLIP, the flush on clearing, recovery
+   * - ``acl_basic_classify``
+     - A random rule set loaded through the host, random keys at full rate
+   * - ``acl_throughput``
+     - Keys per cycle with no updates and with one write every 64 cycles,
+       latency
+   * - ``acl_banks``
+     - Banks compared per lookup on the 8-class rule mix
+   * - ``acl_flip_traffic``, ``acl_flip_stall``, ``acl_flip_behind_write``
+     - Epoch boundary under full traffic, FLIP under a long sink stall with
+       retire writes overflowing the FIFO and recovery, FLIP right behind a
+       write to each double-buffered table
+   * - ``acl_reencode``
+     - Full re-encode of 1,000 referenced prefixes with 2,048 rules under
+       full-rate traffic
+   * - ``acl_capacity_*``
+     - 8,192 prefixes per direction in each capacity shape
+   * - ``acl_corners``
+     - /0 and /128, port ranges at 0 and 65535, full range, lo above hi, key
+       under an ancestor against a rule on a zero-extended descendant label,
+       single prefix and only child
+   * - ``acl_slot_adjacent``
+     - Keys in the cycles around a slot that rewrites the node or rule they
+       read
+   * - ``acl_counters``
+     - Exact counts, READ-clear at every offset, counter cleared before an
+       index is reused
+   * - ``acl_reset_traffic``
+     - Reset in mid-traffic, mid-update and mid-drain, then normal operation
+
+Cover points
+------------
+
+The RTL carries ``CAY_COVER`` points next to its assertions (credits
+exhausted, a slot while a key waits, class hits, and others in each unit).
+The test plan's own cover points are the items of the table above. Each one is
+counted as reached only when the test that owns it passes.
+
+Formal and protocol models
+--------------------------
+
+``make formal`` runs the SymbiYosys proofs described in ``formal.rst``.
+``make model`` runs the Murphi models of the update protocol described in
+``protocol_model.rst``. Neither runs in CI.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults drawn with ``shuf``
+from a fixed random source by ``dv/mutants/draw.py``, about half of them on
+control lines, each with the test that must catch it. These are deliberate
+test bugs. ``make mutants`` applies each one to a copy of the tree under
+``build/mutants`` and runs its test there. A build failure or a wall-clock
+time-out does not count as a kill.
