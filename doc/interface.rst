@@ -95,8 +95,9 @@ Build parameters
        ``SRC_RANGE`` and ``DST_RANGE`` are absent
    * - ``CountersEn``
      - 1
-     - No packet counters. The table ``COUNTER`` is absent and the block is
-       ready one cycle after reset
+     - No packet counters. The table ``COUNTER`` is absent and the block
+       takes its first key and AXI transfer in the second cycle after reset
+       is released
    * - ``TrieWords``
      - 1024
      - Words per trie stage. Reduced only for layout runs
@@ -184,8 +185,9 @@ Results always leave in key order, none lost or duplicated.
 
 ``key_ready_o`` is low in these cycles:
 
-* in reset, and after reset until the counters have been cleared (about
-  2,050 cycles with counters, one cycle without),
+* in reset, and after reset until the counters have been cleared. The first
+  key and the first AXI transfer are taken together, 2,049 cycles after reset
+  is released with counters and 2 cycles after it without,
 * in an update slot, which is one cycle per table WRITE or READ command,
 * when no result-queue credit is left. The block admits a key only if the
   result queue is certain to have room for it. With the sink always ready a
@@ -380,7 +382,8 @@ ignored. Reserved bits read as zero.
      - LOOKUPS
      - RO
      - 0
-     - Keys compared since reset, wraps at 2^32
+     - Keys classified since reset, including keys whose bank mask is zero,
+       wraps at 2^32
    * - 0x024
      - BANKS
      - RO
@@ -472,7 +475,8 @@ write. Commands are accepted into the FIFO whatever the STATUS register holds.
      - 1 WRITE, 2 READ, 3 FLIP. Every other value is invalid
    * - 3
      - clear
-     - With READ of ``COUNTER`` only: clear the counter after reading it
+     - With READ of ``COUNTER`` only: clear the counter after reading it. Set
+       with any other command, FLIP included, it makes the command invalid
    * - 8:4
      - table
      - Table code (below). Ignored by FLIP
@@ -866,7 +870,9 @@ Capacity
 ~~~~~~~~
 
 Each direction holds 8,192 referenced prefixes in 15 x 1,024 words and 16,384
-result entries. A prefix set fits when its nodes and leaf words can be placed
+result entries. A referenced prefix is any prefix stored in the trie, whether
+or not a valid rule uses it at the moment, so the figure does not depend on the
+number of rules. A prefix set fits when its nodes and leaf words can be placed
 with every child in a later stage than its parent and every chunk's children
 contiguous in one stage. Leaf records replace single-prefix subtrees, and skip
 bytes let one node replace a chain of single-child nodes. The test suite loads
@@ -972,7 +978,9 @@ Where requests meet
 Drain bound
 ~~~~~~~~~~~
 
-Once the sink stays ready, a FLIP's drain ends within 44 + 64 + 1 cycles.
+Once the sink stays ready, a FLIP's drain ends within 44 + 64 + 1 cycles,
+counted from the first cycle in which the sink is ready again (or from the
+FLIP, when the sink never stalled).
 Under a stalled sink the drain waits, and the FLIP completes once the sink
 resumes. The protocol models in ``protocol_model.rst`` check both.
 

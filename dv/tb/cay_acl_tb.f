@@ -1,0 +1,3 @@
++incdir+.
+cay_tb_pkg.sv
+cay_acl_tb.sv
