@@ -26,7 +26,7 @@ BUILD_ARGS_macros := -F $(RTL_LIST) +define+CAY_USE_MACROS $(MACRO_MODELS)
 LINT_BUILDS := default min macros
 ELAB_BUILDS := default min
 
-.PHONY: help lint elab test model formal mutants synth clean
+.PHONY: help lint elab test model formal mutants synth synth-unit clean
 
 help:
 	@echo "make lint    Verilator -Wall and slang on every build of $(TOP)"
@@ -36,6 +36,7 @@ help:
 	@echo "make formal  SymbiYosys proofs of dv/formal"
 	@echo "make mutants one-line RTL faults of dv/mutants/mutants.tsv against their tests"
 	@echo "make synth   ORFS synthesis on ASAP7 and timing at the slow corner"
+	@echo "make synth-unit UNIT=<module> [UNIT_PARAMS=...]  the same for one unit"
 
 lint: $(addprefix lint-,$(LINT_BUILDS))
 	@echo "lint passed"
@@ -93,6 +94,23 @@ synth:
 	TMPDIR=/tmp CAY_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v CAY_TOP=$(TOP) \
 	  CAY_LIBS="$$($(ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  sta -no_init -no_splash -exit syn/timing.tcl 2>&1 | tee $(SYNTH_DIR)/timing.log
+
+# One unit at full size, for timing while the whole block is too slow to
+# synthesize (for example: make synth-unit UNIT=cay_trie_stage UNIT_PARAMS="Stage 1")
+UNIT ?= cay_tcam_bank
+UNIT_PARAMS ?=
+UNIT_DIR := $(BUILD)/synth_$(UNIT)
+
+synth-unit:
+	@mkdir -p $(UNIT_DIR)
+	@echo "== synth-unit: $(UNIT) $(UNIT_PARAMS), work in $(UNIT_DIR)"
+	TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(UNIT_DIR) NUM_CORES=$(NPROC) \
+	  DESIGN_NAME=$(UNIT) VERILOG_TOP_PARAMS="$(UNIT_PARAMS)" \
+	  VERILOG_FILES="$(CURDIR)/rtl/cay_acl_pkg.sv $(CURDIR)/rtl/$(UNIT).sv" synth
+	TMPDIR=/tmp CAY_NETLIST=$(UNIT_DIR)/results/asap7/$(UNIT)/base/1_2_yosys.v CAY_TOP=$(UNIT) \
+	  CAY_LIBS="$$($(ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  sta -no_init -no_splash -exit syn/timing.tcl 2>&1 | tee $(UNIT_DIR)/timing.log
 
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/test $(BUILD)/synth

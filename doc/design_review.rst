@@ -26,7 +26,7 @@ test or run that covers it. Test names are those of ``dv/tests/list.txt``.
        nearest referenced ancestor's. The host rejects two prefixes with the
        same label and length.
      - ``host_model`` (single prefix, only child, encoder example),
-       ``top_corners``
+       ``acl_corners``
    * - R2
      - A key under an ancestor only, padded with zeros, equals the first bits
        of a descendant's label (basic scheme: 0000000 against 00000) and
@@ -34,7 +34,7 @@ test or run that covers it. Test names are those of ``dv/tests/list.txt``.
      - serious
      - Both label lengths travel with the key. A cared label bit matches only
        where the key's length covers it.
-     - ``match_unit``, ``top_corners``
+     - ``match_unit``, ``acl_corners``
    * - R3
      - A delete-mark WRITE with a bad table code is discarded and the FLIP
        behind it still runs. Under a long sink stall, DATA word k of a retire
@@ -43,7 +43,7 @@ test or run that covers it. Test names are those of ``dv/tests/list.txt``.
      - serious
      - A command error halts the engine. Every later entry, FLIP included, is
        discarded until STATUS is cleared. FIFO_FREE shows the free places.
-     - ``engine_unit``, ``top_cmd_errors``, ``top_flip_stall``
+     - ``engine_unit``, ``acl_cmd_errors``, ``acl_flip_stall``
    * - R4
      - Keys hit rules 5, 9, 5 back to back and the third reads the counter
        before the first writes it. A READ-clear between two keys on one rule
@@ -52,7 +52,7 @@ test or run that covers it. Test names are those of ``dv/tests/list.txt``.
      - The counter bypass forwards the youngest of every update between read
        and write. A counter READ runs through the counter pipeline as a
        pseudo-key and forwards zero when clearing.
-     - ``match_unit``, ``top_counters``
+     - ``match_unit``, ``acl_counters``
    * - R5
      - A full re-encode changes every label. With one label per result entry
        every result block, and so every node up to the root, must be copied,
@@ -60,7 +60,7 @@ test or run that covers it. Test names are those of ``dv/tests/list.txt``.
      - serious
      - Each result entry holds a label and length per epoch. A re-encode
        rewrites the next-epoch half in place.
-     - ``top_reencode``
+     - ``acl_reencode``
    * - R6
      - 1,600 rules reference re-encoded prefixes and each needs a new entry of
        the same priority, with 448 entries free.
@@ -68,7 +68,7 @@ test or run that covers it. Test names are those of ``dv/tests/list.txt``.
      - Each rule holds its label value and care per epoch. A re-encode
        rewrites the next-epoch half in place and the retire copy makes both
        halves equal.
-     - ``top_reencode``
+     - ``acl_reencode``
    * - R7
      - Host routes in 8,192 /64s need a node per /64 at every depth from 8 to
        15, and 8,192 random hosts in 32 /64s need about 5,200 nodes at one
@@ -77,7 +77,7 @@ test or run that covers it. Test names are those of ``dv/tests/list.txt``.
      - Leaf records, four to a word, replace single-prefix subtrees. Each
        entry states its depth, so the host places it in any stage after its
        parent's.
-     - ``host_model`` (capacity shapes), ``top_capacity``
+     - ``host_model`` (capacity shapes), ``acl_capacity_*``
    * - R8
      - With keys every cycle, a slot granted in the cycle it is asked for
        meets a key already accepted through the registered ready, and that key
@@ -85,33 +85,33 @@ test or run that covers it. Test names are those of ``dv/tests/list.txt``.
      - minor
      - Slots are planned one cycle ahead and ``key_ready_o`` is low in the
        slot cycle.
-     - ``frontend_unit``, ``top_throughput`` (latency check under updates)
+     - ``frontend_unit``, ``acl_throughput`` (latency check under updates)
    * - R9
      - A FLIP right behind a write, with no traffic, drains at once and the
        retire copy runs before the write lands, so the write is lost after
        the next FLIP.
      - minor
      - A FLIP waits until every earlier slot has passed its table.
-     - ``engine_unit``, ``top_flip_behind_write``
+     - ``engine_unit``, ``acl_flip_behind_write``
    * - R10
      - The default bank mask was both all ones and cleared after reset, and
        every key after reset found an invalid root and set epoch fault.
      - minor
      - Default masks reset to all ones. An empty root is an empty table, not a
        fault.
-     - ``top_first_keys``
+     - ``acl_first_keys``
    * - R11
      - A rule written at a reused index starts from the deleted rule's count.
      - minor
      - The host clears the counter with READ-clear before the FLIP that makes
        the index valid.
-     - ``top_counters``
+     - ``acl_counters``
    * - R12
      - With one buffer for staging and the write bus, a stage-15 node write
        every 64 cycles leaves no margin.
      - minor
      - The slot bus is a register separate from the staging buffer.
-     - ``engine_unit``, ``top_throughput``
+     - ``engine_unit``, ``acl_throughput``
    * - R13
      - The result-pointer path (SRAM output, bit selects, longest match,
        rank, 14-bit add) is about 2.3 ns over a two-cycle stage of 2.2 ns.
@@ -125,7 +125,7 @@ test or run that covers it. Test names are those of ``dv/tests/list.txt``.
      - serious
      - A bitmap node compares up to eight skipped address bytes, so a chain
        of single-child nodes takes one word.
-     - ``host_model`` (capacity shapes), ``top_capacity``
+     - ``host_model`` (capacity shapes), ``acl_capacity_*``
    * - R15
      - The FIFO is full with FLIP at its head. A retire DATA word is dropped,
        the WRITE behind it gets in, and the host clears overflow during the
@@ -133,7 +133,7 @@ test or run that covers it. Test names are those of ``dv/tests/list.txt``.
      - serious
      - A STATUS write that clears a command error also empties the command
        FIFO and the staging buffer.
-     - ``top_flip_stall``, ``engine_unit``, protocol model
+     - ``acl_flip_stall``, ``engine_unit``, ``make model``
    * - R16
      - After a command error the host cannot tell whether the FLIP ran, and
        resending the update can flip back to an epoch with broken trie
@@ -142,7 +142,7 @@ test or run that covers it. Test names are those of ``dv/tests/list.txt``.
      - ENGINE shows the current epoch and a busy bit. Recovery resends the
        whole update when the epoch is unchanged and only the retire writes
        otherwise.
-     - ``top_flip_stall``, protocol model
+     - ``acl_flip_stall``, ``make model``
    * - R17
      - A host that polls FIFO_FREE for READ completion reads READBACK before
        the slot reaches the counter, books the previous value and loses a
@@ -150,7 +150,7 @@ test or run that covers it. Test names are those of ``dv/tests/list.txt``.
      - serious
      - ENGINE read-back valid is cleared when a READ is pushed and set when
        its data is captured.
-     - ``top_counters``
+     - ``acl_counters``
 
 One finding was checked and is not a fault. The counter memory was read as one
 port, but the ASAP7 register-file macro has separate read and write clocks,

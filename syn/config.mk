@@ -14,6 +14,9 @@ export VERILOG_DEFINES = -D SYNTHESIS -D CAY_USE_MACROS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = -y $(CAY_ROOT)/rtl --libext .sv
 export SYNTH_ARGS = -noabc
+# Keep stages and banks as modules, so that resource sharing runs per module;
+# the flat design sat in Yosys's share pass for over 40 minutes
+export SYNTH_HIERARCHICAL = 1
 export SDC_FILE = $(CAY_ROOT)/syn/cay_acl.sdc
 
 # Memory macros

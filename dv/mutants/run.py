@@ -80,11 +80,14 @@ def run(row, timeout):
 def main():
     parser = argparse.ArgumentParser(description="Run the mutants of dv/mutants/mutants.tsv")
     parser.add_argument("units", nargs="*", help="units to run (default: all)")
+    parser.add_argument("--ids", nargs="*", help="run only these rows")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
 
     rows = [row for row in load_table() if not args.units or row["unit"] in args.units]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
     waivers = load_waivers()
     say(f"running {len(rows)} mutant(s), {args.jobs} at a time")
     outcome = {}
