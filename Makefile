@@ -26,12 +26,13 @@ BUILD_ARGS_macros := -F $(RTL_LIST) +define+CAY_USE_MACROS $(MACRO_MODELS)
 LINT_BUILDS := default min macros
 ELAB_BUILDS := default min
 
-.PHONY: help lint elab test model formal mutants synth synth-unit clean
+.PHONY: help lint elab test coverage model formal mutants synth synth-unit clean
 
 help:
 	@echo "make lint    Verilator -Wall and slang on every build of $(TOP)"
 	@echo "make elab    Yosys elaboration with latch, loop and driver checks"
 	@echo "make test    simulation tests of dv/tests/list.txt, TEST_ARGS passed to dv/run_tests.py"
+	@echo "make coverage line, branch and cover point coverage of the top-level tests"
 	@echo "make model   protocol models (outside CI)"
 	@echo "make formal  SymbiYosys proofs of dv/formal"
 	@echo "make mutants one-line RTL faults of dv/mutants/mutants.tsv against their tests"
@@ -75,6 +76,9 @@ elab-%:
 
 test:
 	python3 dv/run_tests.py $(TEST_ARGS)
+
+coverage:
+	python3 dv/coverage/run_coverage.py $(COVERAGE_ARGS)
 
 model:
 	bash dv/model/run_model.sh

@@ -169,6 +169,29 @@
     check(value == 0, $sformatf("STATUS 0x%02h after the faults stopped and were cleared", value));
     wait_cycles(2);
     check(!irq, "irq_o high after the fault bit was cleared");
+
+    // Read a table back and follow ENGINE read-back valid
+    note("read-back valid across a READ");
+    begin
+      cay_axi_write_t rq[$];
+      logic [63:0] action_image = 64'h0123_4567_89AB_CDEF;
+      int unsigned waited = 0;
+      push_write(rq, TableDefaultAction, 0, StagingBits'(action_image), 64);
+      push_read(rq, TableDefaultAction, 0, 1'b0);
+      stream(rq);
+      reg_read(RegEngine, value);
+      check(!value[4], $sformatf("ENGINE 0x%08h: read-back valid set before the READ ran", value));
+      do begin
+        reg_read(RegEngine, value);
+        waited++;
+      end while (!value[4] && waited < 200);
+      check(value[4], "read-back valid never set after a READ");
+      reg_read(RegReadbackBase, read_value);
+      check(read_value == action_image[31:0], $sformatf("READBACK 0 0x%08h", read_value));
+      reg_read(RegReadbackBase + 12'd4, read_value);
+      check(read_value == action_image[63:32], $sformatf("READBACK 1 0x%08h", read_value));
+      wait_engine_idle();
+    end
   endtask
 
   task automatic test_first_keys();
