@@ -27,7 +27,18 @@ Targets and checks
    * - Layout (``make pnr``)
      - Not built. It is a release step outside the per-landing CI.
    * - Coverage (``make coverage``)
-     - COVERAGE_STATUS
+     - Measured by ``make coverage`` (run with ``--no-build`` on builds made
+       by hand with the script's own Verilator command) over 12 top-level
+       tests in each build: 100.0 % of lines (403 of 403) and 98.8 % of
+       branches (247 of 250), with no exclusion. Two of 15 cover points were
+       never hit: ``PushPopFull`` (``cay_fifo``, a push and a pop on a full
+       FIFO) and ``ReadPushMeetsSet_C`` (``cay_reg_window``, a READ pushed in
+       the cycle its predecessor's data is captured), so the check fails. The
+       uncovered branch arms are the held B and R responses of the window
+       (the top-level testbench keeps ``bready`` and ``rready`` high) and the
+       operand register's idle arm under ``test_en_i``. Coverage is not yet in
+       CI, because each of its two builds took over 30 minutes on a shared
+       machine, and the script's build step has not been run end to end.
    * - CI run time
      - ``.ci/run`` takes longer than the ten minutes it aims at, because the
        top-level testbench of the full design takes several minutes to
