@@ -160,3 +160,11 @@ control lines, each with the test that must catch it. These are deliberate
 test bugs. ``make mutants`` applies each one to a copy of the tree under
 ``build/mutants`` and runs its test there. A build failure or a wall-clock
 time-out does not count as a kill.
+
+In the last ``make mutants`` run, 28 of the 30 were killed and two were waived
+as equivalent in ``dv/mutants/waivers.tsv`` (M04 and M21, reset values of flops
+that reach no output). M13 and M14 sit in the resolve's branch without
+counters, which only the smallest build contains, so their test is
+``match_unit_min``. M11, which keeps read-back valid from ever rising,
+survived ``acl_reg_access`` at first. That test now reads a table back and
+follows read-back valid, and kills it.
