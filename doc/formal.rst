@@ -203,7 +203,11 @@ Register window
 
 The wrapper ``cay_window_props`` reads ``status_q`` and ``irq_enable_q``
 inside the window. It assumes that ``init_done_i`` is low while ``rst_ni`` is
-low, which holds at the top level because init done comes from a reset flop.
+low and, once high, stays high until the next reset. Both hold at the top level
+because init done comes from a reset flop that is only ever set. The window
+opens one cycle after init done, together with the registered key ready, so
+the second assumption is needed for the window to stay closed whenever init
+done is low.
 
 .. list-table::
    :header-rows: 1

@@ -141,9 +141,21 @@ module cay_window_props
     end
   end
 
-  // Init done comes from a flop of the same reset
+  // Init done comes from a flop of the same reset and stays high until reset
+  logic init_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_seen_q <= 1'b0;
+    end else if (init_done_i) begin
+      init_seen_q <= 1'b1;
+    end
+  end
+
   InitLowInReset_M :
   assume property (@(posedge clk_i) rst_ni || !init_done_i);
+  InitStaysHigh_M :
+  assume property (@(posedge clk_i) !init_seen_q || init_done_i);
 
   SetWinsOverClear_P :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (set_meets_clear_q & ~status) == '0);
@@ -166,6 +178,8 @@ module cay_window_props
   // Check the stimulus
   InitLowInReset_M :
   assume property (@(posedge clk_i) !rst_ni |-> !init_done_i);
+  InitStaysHigh_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) $past(init_done_i) |-> init_done_i);
 
   SetWinsOverClear_P :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
