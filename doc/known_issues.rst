@@ -15,7 +15,16 @@ Targets and checks
    * - Item
      - Status and reason
    * - Full-size synthesis and timing (``make synth``)
-     - SYNTH_STATUS
+     - Missed: the full-size design has not been synthesized to a netlist, so
+       no cell count or slack of the whole block exists yet. Two attempts
+       were made with ``make synth``. The flat synthesis sat in Yosys's
+       ``share`` pass for over 40 minutes and was stopped (peak memory 5.6 GB).
+       With ``SYNTH_HIERARCHICAL = 1`` the run passed ``share`` but then maps
+       each of the 2,048 rule entries as its own module, at about 25 modules
+       a minute, and had not finished after about 100 minutes. The best
+       figures are the unit runs of ``make synth-unit`` in the README, which
+       all meet 2,222 ps. Keeping each bank as one module that is mapped once
+       for all 16 instances should bring the run within an hour.
    * - Timing margin of the trie stages
      - Unit synthesis (ORFS Yosys and OpenSTA, slow corner, before
        placement) meets 2,222 ps in every unit, but three paths hold more
@@ -42,7 +51,9 @@ Targets and checks
    * - CI run time
      - ``.ci/run`` takes longer than the ten minutes it aims at, because the
        top-level testbench of the full design takes several minutes to
-       compile and every mutant builds its own testbench. CI_TIME
+       compile and every mutant builds its own testbench. On this 8-core machine
+       the steps took 85 s (lint), 1,565 s (test), 116 s (elab), 122 s
+       (formal) and MUTANT_SECONDS (mutants).
    * - Mutants M04 and M21
      - Waived in ``dv/mutants/waivers.tsv`` as equivalent. Each changes the
        reset value of a flop that reaches no output (M04 feeds only an

@@ -74,10 +74,12 @@ be run alone:
 | `make lint` | Verilator `-Wall` and slang on the default, smallest and macro builds |
 | `make test` | Every test of `dv/tests/list.txt` under Verilator, assertions on |
 | `make elab` | Yosys elaboration, checks for latches, loops and drivers |
+| `make coverage` | Line, branch and cover-point coverage of the top-level tests (outside CI) |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | The mutant table against its tests |
 | `make model` | Murphi protocol models (needs the `rumur` package) |
 | `make synth` | ORFS synthesis for ASAP7 and timing at the slow corner |
+| `make synth-unit UNIT=<module>` | The same for one unit at full size |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
 OpenROAD flow scripts in `$FLOW_HOME`, Python 3 and GCC.
@@ -97,8 +99,9 @@ Figures from `make test` are printed by the named test in its log under
 | Encoder example, maximum label length (basic, exclusive, adaptive) | 7, 6, 4 | 7, 6, 4 | `make test`, `host_model` |
 | Tests | all pass | 46 passed, 0 failed | `make test` |
 | Formal proofs | all pass | 5 of 5 unbounded proofs pass | `make formal` |
+| Coverage of the top-level tests | 90 % of lines and branches, every cover point | 100.0 % lines, 98.8 % branches, 13 of 15 cover points | `make coverage` (outside CI) |
 | Mutants | every one killed, at most two waived | 28 killed, 2 waived as equivalent (M04, M21) | `make mutants` |
-| Synthesis, full size | 450 MHz at the slow corner | SYNTH_FIGURE | `make synth` |
+| Synthesis, full size | 450 MHz at the slow corner | not reached, see `doc/known_issues.rst` | `make synth` |
 
 Trie words used per stage (stages 1 to 15) by the four 8,192-prefix capacity
 shapes, from `make test` (`host_model`), each also classified end to end by an
