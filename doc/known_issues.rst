@@ -53,7 +53,7 @@ Targets and checks
        top-level testbench of the full design takes several minutes to
        compile and every mutant builds its own testbench. On this 8-core machine
        the steps took 85 s (lint), 1,565 s (test), 116 s (elab), 122 s
-       (formal) and MUTANT_SECONDS (mutants).
+       (formal) and 1,582 s (mutants), about 58 minutes in all.
    * - Mutants M04 and M21
      - Waived in ``dv/mutants/waivers.tsv`` as equivalent. Each changes the
        reset value of a flop that reaches no output (M04 feeds only an
