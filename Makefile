@@ -93,7 +93,7 @@ synth:
 	@test -f $(FLOW_HOME)/Makefile || { echo "ORFS not found in $(FLOW_HOME)"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
 	@echo "== synth: ORFS yosys on ASAP7, work in $(SYNTH_DIR)"
-	TMPDIR=/tmp $(ORFS) synth
+	TMPDIR=/tmp $(ORFS) $(CURDIR)/$(SYNTH_RESULTS)/1_2_yosys.v
 	@echo "== timing: OpenSTA on the synthesized netlist at the slow corner"
 	TMPDIR=/tmp CAY_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v CAY_TOP=$(TOP) \
 	  CAY_LIBS="$$($(ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \

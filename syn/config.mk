@@ -17,6 +17,9 @@ export SYNTH_ARGS = -noabc
 # Keep stages and banks as modules, so that resource sharing runs per module;
 # the flat design sat in Yosys's share pass for over 40 minutes
 export SYNTH_HIERARCHICAL = 1
+# Map each parameter-free module once, not once per instance
+export SYNTH_CANONICALIZE_TCL = $(CAY_ROOT)/syn/merge_modules.tcl
+export CAY_MERGE_MODULES ?= cay_clock_gate cay_tcam_entry cay_tcam_bank
 export SDC_FILE = $(CAY_ROOT)/syn/cay_acl.sdc
 
 # Memory macros
