@@ -51,11 +51,10 @@ module cay_label_trie
   logic [TrieWordWidth-1:0] stage_rd_merged;
 
   // Root
-  cay_trie_root #(
-      .RootTable(RootTable)
-  ) u_root (
+  cay_trie_root u_root (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .table_i      (RootTable),
       .epoch_i      (epoch_i),
       .retire_i     (retire_i),
       .slot_bus_i   (slot_bus_i),
@@ -74,15 +73,17 @@ module cay_label_trie
       .rd_data_o    (root_rd_data)
   );
 
-  // SRAM stages
+  // SRAM stages. Each stage takes its number and table on ports, not as
+  // parameters, so that every stage of both tries is the same module and
+  // synthesis maps it once.
   for (genvar s = 1; s < StageCount; s++) begin : gen_stage
     cay_trie_stage #(
-        .Stage    (s),
-        .Words    (Words),
-        .TrieTable(TrieTable)
+        .Words(Words)
     ) u_stage (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
+        .stage_i      (StageIndexWidth'(s)),
+        .table_i      (TrieTable),
         .slot_bus_i   (slot_bus_i),
         .ctl_i        (ctl[s]),
         .addr_i       (addr[s]),
@@ -109,11 +110,11 @@ module cay_label_trie
 
   // Result table
   cay_trie_result #(
-      .Results    (Results),
-      .ResultTable(ResultTable)
+      .Results(Results)
   ) u_result (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .table_i      (ResultTable),
       .slot_bus_i   (slot_bus_i),
       .ctl_i        (ctl[StageCount]),
       .hit_i        (hit[StageCount]),
@@ -147,8 +148,8 @@ module cay_label_trie
       TrieSlotStage_A,
       ctl_i.slot && (slot_bus_i.op != SlotIdle) && (slot_bus_i.table_id == TrieTable) |-> slot_bus_i.index[StageAddrWidth+:StageIndexWidth] != '0)
   `CAY_ASSERT(LabelLength_A, label_o.len <= LabelLenWidth'(LabelWidth))
-  `CAY_ASSERT(LabelZeroForBubbles_A,
-              !$past(ctl[StageCount].valid, 2) |-> (label_o == '0 && !epoch_fault_o))
+  `CAY_ASSERT(LabelZeroForBubbles_A, !$past(ctl[StageCount].valid, 2)
+                                     |-> (label_o == '0 && !epoch_fault_o))
   `CAY_ASSERT_KNOWN(EpochFaultKnown_A, epoch_fault_o)
   `CAY_ASSERT_KNOWN(RdValidKnown_A, rd_valid_o)
 

@@ -5,11 +5,11 @@
 module cay_trie_result
   import cay_acl_pkg::*;
 #(
-    parameter int unsigned Results     = ResultEntries,
-    parameter cay_table_e  ResultTable = TableDstResult
+    parameter int unsigned Results = ResultEntries
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
+    input  cay_table_e                           table_i,
     // The slot bus is shared by every table, so some of its fields stay unread
     /* verilator lint_off UNUSEDSIGNAL */
     input  cay_slot_bus_t                        slot_bus_i,
@@ -57,7 +57,7 @@ module cay_trie_result
 
   // Read only for a key with a match, or for a slot
   assign key_read = ctl_i.valid && hit_i;
-  assign slot_here = ctl_i.slot && (slot_bus_i.op != SlotIdle) && (slot_bus_i.table_id == ResultTable);
+  assign slot_here = ctl_i.slot && (slot_bus_i.op != SlotIdle) && (slot_bus_i.table_id == table_i);
   assign sram_ce = key_read || slot_here;
   assign sram_we = slot_here && (slot_bus_i.op == SlotWrite);
   assign sram_addr = slot_here ? slot_bus_i.index[EntryAddrWidth-1:0] : match_ptr[EntryAddrWidth-1:0];
@@ -122,6 +122,7 @@ module cay_trie_result
   `CAY_ASSERT_INIT(ResultsFit_A, (Results >= 2) && (Results <= ResultEntries))
 
   `CAY_ASSERT(KeyOrSlot_A, !(ctl_i.valid && ctl_i.slot))
+  `CAY_ASSERT(TableConstant_A, $stable(table_i))
   `CAY_ASSERT(CeOnlyMatchOrSlot_A, sram_ce |-> key_read || slot_here)
   `CAY_ASSERT(WriteOnlySlot_A, sram_we |-> slot_here)
   `CAY_ASSERT(SlotIndexInRange_A, slot_here |-> 32'(slot_bus_i.index) < Results)

@@ -4,11 +4,10 @@
 
 module cay_trie_root
   import cay_acl_pkg::*;
-#(
-    parameter cay_table_e RootTable = TableDstRoot
-) (
+(
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
+    input  cay_table_e                           table_i,
     input  logic                                 epoch_i,
     input  logic                                 retire_i,
     // The slot bus is shared by every table, so some of its fields stay unread
@@ -76,9 +75,9 @@ module cay_trie_root
   end
 
   // Slots act on the roots in the cycle a key would read them
-  assign slot_here = ctl_q.slot && (slot_bus_i.op != SlotIdle) && (slot_bus_i.table_id == RootTable);
+  assign slot_here  = ctl_q.slot && (slot_bus_i.op != SlotIdle) && (slot_bus_i.table_id == table_i);
   assign slot_write = slot_here && (slot_bus_i.op == SlotWrite);
-  assign slot_read = slot_here && (slot_bus_i.op == SlotRead);
+  assign slot_read  = slot_here && (slot_bus_i.op == SlotRead);
 
   // Hold both roots, write the next copy, copy forward on retire
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -163,6 +162,7 @@ module cay_trie_root
   assign fault_o       = 1'b0;
 
   `CAY_ASSERT(KeyOrSlot_A, !(ctl_q.valid && ctl_q.slot))
+  `CAY_ASSERT(TableConstant_A, $stable(table_i))
   `CAY_ASSERT(SlotIndexZero_A, slot_here |-> slot_bus_i.index == '0)
   `CAY_ASSERT(RetireNotWithWrite_A, !(retire_i && slot_write))
   `CAY_ASSERT(WalkOnlyForKeys_A, walk_d |-> ctl_q.valid)

@@ -5,12 +5,12 @@
 module cay_trie_stage
   import cay_acl_pkg::*;
 #(
-    parameter int unsigned Stage     = 1,
-    parameter int unsigned Words     = StageWords,
-    parameter cay_table_e  TrieTable = TableDstTrie
+    parameter int unsigned Words = StageWords
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
+    input  logic          [ StageIndexWidth-1:0] stage_i,
+    input  cay_table_e                           table_i,
     // The slot bus is shared by every table, so some of its fields stay unread
     /* verilator lint_off UNUSEDSIGNAL */
     input  cay_slot_bus_t                        slot_bus_i,
@@ -124,10 +124,10 @@ module cay_trie_stage
   );
 
   // Enable the SRAM for a walk that targets this stage or for a slot
-  assign key_read = ctl_i.valid && walk_i && (target_i.stage == StageIndexWidth'(Stage));
+  assign key_read = ctl_i.valid && walk_i && (target_i.stage == stage_i);
   assign slot_here = ctl_i.slot && (slot_bus_i.op != SlotIdle)
-                   && (slot_bus_i.table_id == TrieTable)
-                   && (slot_bus_i.index[SlotStageLsb+:StageIndexWidth] == StageIndexWidth'(Stage));
+                   && (slot_bus_i.table_id == table_i)
+                   && (slot_bus_i.index[SlotStageLsb+:StageIndexWidth] == stage_i);
   assign sram_ce = key_read || slot_here;
   assign sram_we = slot_here && (slot_bus_i.op == SlotWrite);
 
@@ -201,15 +201,12 @@ module cay_trie_stage
   );
 
   // A word of the wrong kind counts as an entry missing from the epoch
-  assign node_fault = (node.word_kind != WordNode) || !node.valid[ctl_q.epoch];
-  assign leaf_fault = (leaf_word.word_kind != WordLeaf) || !record.valid[ctl_q.epoch];
+  assign node_fault  = (node.word_kind != WordNode) || !node.valid[ctl_q.epoch];
+  assign leaf_fault  = (leaf_word.word_kind != WordLeaf) || !record.valid[ctl_q.epoch];
 
-  // End the walk at a child that is not in a later stage
-  if (Stage < StageCount - 1) begin : gen_child_stage
-    assign child_ahead = external_chunk.stage > StageIndexWidth'(Stage);
-  end else begin : gen_last_stage
-    assign child_ahead = 1'b0;
-  end
+  // End the walk at a child that is not in a later stage. The last stage needs
+  // no case of its own, because its number is the largest a stage field holds.
+  assign child_ahead = external_chunk.stage > stage_i;
 
   // Compare address bits 8 up to the record length
   always_comb begin
@@ -296,14 +293,16 @@ module cay_trie_stage
   assign rd_valid_o    = slot_read_q;
   assign rd_data_o     = slot_read_q ? sram_rdata : '0;
 
-  `CAY_ASSERT_INIT(StageInRange_A, (Stage >= 1) && (Stage < StageCount))
+  `CAY_ASSERT_INIT(LastStageIsTop_A, StageCount == (1 << StageIndexWidth))
   `CAY_ASSERT_INIT(WordsFit_A, (Words >= 2) && (Words <= StageWords))
+
+  `CAY_ASSERT(StageInRange_A, (stage_i >= StageIndexWidth'(1)) && (32'(stage_i) < StageCount))
+  `CAY_ASSERT(StageConstant_A, $stable(stage_i) && $stable(table_i))
 
   `CAY_ASSERT(KeyOrSlot_A, !(ctl_i.valid && ctl_i.slot))
   `CAY_ASSERT(CeOnlyWalkOrSlot_A, sram_ce |-> key_read || slot_here)
   `CAY_ASSERT(WriteOnlySlot_A, sram_we |-> slot_here)
-  `CAY_ASSERT(TargetNotPassed_A,
-              ctl_i.valid && walk_i |-> target_i.stage >= StageIndexWidth'(Stage))
+  `CAY_ASSERT(TargetNotPassed_A, ctl_i.valid && walk_i |-> target_i.stage >= stage_i)
   `CAY_ASSERT(TargetIncreases_A,
               walk_d && node_read |-> child_ahead && (target_d.stage == external_chunk.stage))
   `CAY_ASSERT(WalkOnlyForKeys_A, walk_d |-> ctl_d.valid)
