@@ -306,6 +306,27 @@ package cay_acl_pkg;
     logic epoch;
   } cay_pipe_ctl_t;
 
+  // Walk state from one trie stage to the next, flags reset and data not
+  typedef struct packed {
+    cay_pipe_ctl_t ctl;
+    logic          walk;
+    logic          hit;
+    logic          fault;
+  } cay_walk_flags_t;
+
+  typedef struct packed {
+    logic [AddrWidth-1:0]        addr;
+    cay_chunk_t                  target;
+    logic [ChunkBits-1:0]        target_bits;
+    logic [ResultIndexWidth-1:0] match_base;
+    logic [ChunkBits-1:0]        match_bits;
+  } cay_walk_data_t;
+
+  typedef struct packed {
+    cay_walk_flags_t flags;
+    cay_walk_data_t  data;
+  } cay_walk_t;
+
   // Front end to tries, at offset AtTrie
   typedef struct packed {
     cay_pipe_ctl_t        ctl;

@@ -26,19 +26,10 @@ module cay_label_trie
   localparam cay_table_e TrieTable = Direction ? TableDstTrie : TableSrcTrie;
   localparam cay_table_e ResultTable = Direction ? TableDstResult : TableSrcResult;
 
-  // Walk state entering each stage, the last entry feeds the result table
-  cay_pipe_ctl_t [StageCount:1] ctl;
-  logic [StageCount:1] hit;
-  logic [StageCount:1][ResultIndexWidth-1:0] match_base;
-  logic [StageCount:1][ChunkBits-1:0] match_bits;
-  logic [StageCount:1] fault;
-
-  // The result table takes no address or child, because the walk has ended
+  // Walk state entering each stage, the last entry feeds the result table.
+  // The result table takes no address or child, because the walk has ended.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [StageCount:1][AddrWidth-1:0] addr;
-  logic [StageCount:1] walk;
-  cay_chunk_t [StageCount:1] target;
-  logic [StageCount:1][ChunkBits-1:0] target_bits;
+  cay_walk_t [StageCount:1] state;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Read-back returns
@@ -52,25 +43,17 @@ module cay_label_trie
 
   // Root
   cay_trie_root u_root (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .table_i      (RootTable),
-      .epoch_i      (epoch_i),
-      .retire_i     (retire_i),
-      .slot_bus_i   (slot_bus_i),
-      .ctl_i        (ctl_i),
-      .addr_i       (addr_i),
-      .ctl_o        (ctl[1]),
-      .addr_o       (addr[1]),
-      .walk_o       (walk[1]),
-      .target_o     (target[1]),
-      .target_bits_o(target_bits[1]),
-      .hit_o        (hit[1]),
-      .match_base_o (match_base[1]),
-      .match_bits_o (match_bits[1]),
-      .fault_o      (fault[1]),
-      .rd_valid_o   (root_rd_valid),
-      .rd_data_o    (root_rd_data)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .table_i   (RootTable),
+      .epoch_i   (epoch_i),
+      .retire_i  (retire_i),
+      .slot_bus_i(slot_bus_i),
+      .ctl_i     (ctl_i),
+      .addr_i    (addr_i),
+      .state_o   (state[1]),
+      .rd_valid_o(root_rd_valid),
+      .rd_data_o (root_rd_data)
   );
 
   // SRAM stages. Each stage takes its number and table on ports, not as
@@ -80,31 +63,15 @@ module cay_label_trie
     cay_trie_stage #(
         .Words(Words)
     ) u_stage (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .stage_i      (StageIndexWidth'(s)),
-        .table_i      (TrieTable),
-        .slot_bus_i   (slot_bus_i),
-        .ctl_i        (ctl[s]),
-        .addr_i       (addr[s]),
-        .walk_i       (walk[s]),
-        .target_i     (target[s]),
-        .target_bits_i(target_bits[s]),
-        .hit_i        (hit[s]),
-        .match_base_i (match_base[s]),
-        .match_bits_i (match_bits[s]),
-        .fault_i      (fault[s]),
-        .ctl_o        (ctl[s+1]),
-        .addr_o       (addr[s+1]),
-        .walk_o       (walk[s+1]),
-        .target_o     (target[s+1]),
-        .target_bits_o(target_bits[s+1]),
-        .hit_o        (hit[s+1]),
-        .match_base_o (match_base[s+1]),
-        .match_bits_o (match_bits[s+1]),
-        .fault_o      (fault[s+1]),
-        .rd_valid_o   (stage_rd_valid[s]),
-        .rd_data_o    (stage_rd_data[s])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .stage_i   (StageIndexWidth'(s)),
+        .table_i   (TrieTable),
+        .slot_bus_i(slot_bus_i),
+        .state_i   (state[s]),
+        .state_o   (state[s+1]),
+        .rd_valid_o(stage_rd_valid[s]),
+        .rd_data_o (stage_rd_data[s])
     );
   end
 
@@ -116,11 +83,11 @@ module cay_label_trie
       .rst_ni       (rst_ni),
       .table_i      (ResultTable),
       .slot_bus_i   (slot_bus_i),
-      .ctl_i        (ctl[StageCount]),
-      .hit_i        (hit[StageCount]),
-      .match_base_i (match_base[StageCount]),
-      .match_bits_i (match_bits[StageCount]),
-      .fault_i      (fault[StageCount]),
+      .ctl_i        (state[StageCount].flags.ctl),
+      .hit_i        (state[StageCount].flags.hit),
+      .match_base_i (state[StageCount].data.match_base),
+      .match_bits_i (state[StageCount].data.match_bits),
+      .fault_i      (state[StageCount].flags.fault),
       .label_o      (label_o),
       .epoch_fault_o(epoch_fault_o),
       .rd_valid_o   (result_rd_valid),
@@ -148,7 +115,7 @@ module cay_label_trie
       TrieSlotStage_A,
       ctl_i.slot && (slot_bus_i.op != SlotIdle) && (slot_bus_i.table_id == TrieTable) |-> slot_bus_i.index[StageAddrWidth+:StageIndexWidth] != '0)
   `CAY_ASSERT(LabelLength_A, label_o.len <= LabelLenWidth'(LabelWidth))
-  `CAY_ASSERT(LabelZeroForBubbles_A, !$past(ctl[StageCount].valid, 2)
+  `CAY_ASSERT(LabelZeroForBubbles_A, !$past(state[StageCount].flags.ctl.valid, 2)
                                      |-> (label_o == '0 && !epoch_fault_o))
   `CAY_ASSERT_KNOWN(EpochFaultKnown_A, epoch_fault_o)
   `CAY_ASSERT_KNOWN(RdValidKnown_A, rd_valid_o)

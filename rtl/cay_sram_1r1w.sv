@@ -15,122 +15,19 @@ module cay_sram_1r1w #(
     input  logic [        Width-1:0] wdata_i
 );
 
-  localparam int unsigned AddrWidth = $clog2(Words);
-`ifdef CAY_USE_MACROS
-  localparam int unsigned FlopBitsMax = 4096;
-  localparam bit UseMacros = (Words * Width) > FlopBitsMax;
-`else
-  localparam bit UseMacros = 1'b0;
-`endif
-
-  if (UseMacros) begin : gen_macros
-    localparam int unsigned MacroWords = 128;
-    localparam int unsigned MacroWidth = 64;
-    localparam int unsigned MacroAddrWidth = $clog2(MacroWords);
-    localparam int unsigned Rows = (Words + MacroWords - 1) / MacroWords;
-    localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
-    localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
-    localparam int unsigned PaddedWidth = Columns * MacroWidth;
-
-    logic [MacroAddrWidth-1:0] macro_raddr;
-    logic [MacroAddrWidth-1:0] macro_waddr;
-    logic [RowWidth-1:0] read_row;
-    logic [RowWidth-1:0] write_row;
-    logic [RowWidth-1:0] read_row_q;
-    logic [PaddedWidth-1:0] wdata_padded;
-    logic [Rows-1:0][PaddedWidth-1:0] row_rdata;
-    logic [PaddedWidth-1:0] rdata_padded;
-
-    // Split both addresses into row and macro word
-    if (Rows > 1) begin : gen_rows
-      assign read_row = raddr_i[AddrWidth-1-:RowWidth];
-      assign write_row = waddr_i[AddrWidth-1-:RowWidth];
-      assign macro_raddr = raddr_i[MacroAddrWidth-1:0];
-      assign macro_waddr = waddr_i[MacroAddrWidth-1:0];
-    end else begin : gen_one_row
-      assign read_row = '0;
-      assign write_row = '0;
-      assign macro_raddr = MacroAddrWidth'(raddr_i);
-      assign macro_waddr = MacroAddrWidth'(waddr_i);
-    end
-
-    assign wdata_padded = PaddedWidth'(wdata_i);
-
-    // Remember the row of the last read for the output mux
-    always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        read_row_q <= read_row;
-      end
-    end
-
-    // Tile the macros
-    for (genvar r = 0; r < Rows; r++) begin : gen_row
-      logic row_re;
-      logic row_we;
-
-      assign row_re = re_i && (read_row == RowWidth'(r));
-      assign row_we = we_i && (write_row == RowWidth'(r));
-
-      for (genvar c = 0; c < Columns; c++) begin : gen_column
-        fakeregfile_128x64 u_macro (
-            .rclk     (clk_i),
-            .ren_in   (row_re),
-            .raddr_in (macro_raddr),
-            .rdata_out(row_rdata[r][c*MacroWidth+:MacroWidth]),
-            .wclk     (clk_i),
-            .wen_in   (row_we),
-            .waddr_in (macro_waddr),
-            .wdata_in (wdata_padded[c*MacroWidth+:MacroWidth]),
-            .wmask_in ('1)
-        );
-      end
-    end
-
-    // Select the read row
-    assign rdata_padded = row_rdata[read_row_q];
-    assign rdata_o = rdata_padded[Width-1:0];
-
-  end else begin : gen_flops
-    logic [Width-1:0] mem_q[Words];
-    logic [Width-1:0] read_scramble;
-    logic [Width-1:0] write_scramble;
-
-`ifndef SYNTHESIS
-    // Store every word XOR an address pattern. Verilator starts all words of an
-    // array at one random value, and this makes unwritten words differ.
-    function automatic logic [Width-1:0] pattern(input logic [AddrWidth-1:0] addr);
-      logic [63:0] mix;
-      mix = (64'(addr) + 64'd1) * 64'h9e37_79b9_7f4a_7c15;
-      return Width'({((Width + 63) / 64) {mix ^ (mix >> 29)}});
-    endfunction
-
-    assign read_scramble  = pattern(raddr_i);
-    assign write_scramble = pattern(waddr_i);
-`else
-    assign read_scramble  = '0;
-    assign write_scramble = '0;
-`endif
-
-    always_ff @(posedge clk_i) begin
-      if (we_i) begin
-        mem_q[waddr_i] <= wdata_i ^ write_scramble;
-      end
-    end
-
-    // Return undefined data for a read of the word being written, so that a
-    // design relying on either old or new data fails in simulation
-    always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        if (we_i && (waddr_i == raddr_i)) begin
-          rdata_o <= 'x;
-        end else begin
-          rdata_o <= mem_q[raddr_i] ^ read_scramble;
-        end
-      end
-    end
-  end
-
-  `CAY_ASSERT_INIT(SizeValid, (Words >= 2) && (Width >= 1))
+  cay_sram_array #(
+      .Words     (Words),
+      .Width     (Width),
+      .SinglePort(1'b0)
+  ) u_array (
+      .clk_i  (clk_i),
+      .re_i   (re_i),
+      .raddr_i(raddr_i),
+      .rdata_o(rdata_o),
+      .we_i   (we_i),
+      .waddr_i(waddr_i),
+      .wdata_i(wdata_i)
+  );
 
   // Check from the first edge, because no reset reaches a RAM
   `CAY_ASSERT_KNOWN(EnablesKnown, {re_i, we_i}, clk_i, 1'b1)

@@ -5,28 +5,20 @@
 module cay_trie_root
   import cay_acl_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  cay_table_e                           table_i,
-    input  logic                                 epoch_i,
-    input  logic                                 retire_i,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  cay_table_e                       table_i,
+    input  logic                             epoch_i,
+    input  logic                             retire_i,
     // The slot bus is shared by every table, so some of its fields stay unread
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cay_slot_bus_t                        slot_bus_i,
+    input  cay_slot_bus_t                    slot_bus_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  cay_pipe_ctl_t                        ctl_i,
-    input  logic          [       AddrWidth-1:0] addr_i,
-    output cay_pipe_ctl_t                        ctl_o,
-    output logic          [       AddrWidth-1:0] addr_o,
-    output logic                                 walk_o,
-    output cay_chunk_t                           target_o,
-    output logic          [       ChunkBits-1:0] target_bits_o,
-    output logic                                 hit_o,
-    output logic          [ResultIndexWidth-1:0] match_base_o,
-    output logic          [       ChunkBits-1:0] match_bits_o,
-    output logic                                 fault_o,
-    output logic                                 rd_valid_o,
-    output logic          [    TrieRootBits-1:0] rd_data_o
+    input  cay_pipe_ctl_t                    ctl_i,
+    input  logic          [   AddrWidth-1:0] addr_i,
+    output cay_walk_t                        state_o,
+    output logic                             rd_valid_o,
+    output logic          [TrieRootBits-1:0] rd_data_o
 );
 
   cay_trie_root_t [1:0] root_q;
@@ -46,20 +38,7 @@ module cay_trie_root
   cay_chunk_t external_chunk;
   logic [ChunkBits-1:0] external_bits;
 
-  logic walk_d;
-  cay_chunk_t target_d;
-  logic [ChunkBits-1:0] target_bits_d;
-  logic hit_d;
-  logic [ResultIndexWidth-1:0] match_base_d;
-  logic [ChunkBits-1:0] match_bits_d;
-  cay_pipe_ctl_t ctl_out_q;
-  logic [AddrWidth-1:0] addr_out_q;
-  logic walk_out_q;
-  cay_chunk_t target_out_q;
-  logic [ChunkBits-1:0] target_bits_out_q;
-  logic hit_out_q;
-  logic [ResultIndexWidth-1:0] match_base_out_q;
-  logic [ChunkBits-1:0] match_bits_out_q;
+  cay_walk_t state_d;
 
   // Register the request
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -111,60 +90,40 @@ module cay_trie_root
 
   // Start the walk, an empty root gives no match
   always_comb begin
-    walk_d        = 1'b0;
-    target_d      = external_chunk;
-    target_bits_d = external_bits;
-    hit_d         = 1'b0;
-    match_base_d  = root.zero_result;
-    match_bits_d  = '0;
+    state_d.flags.ctl        = ctl_q;
+    state_d.flags.walk       = 1'b0;
+    state_d.flags.hit        = 1'b0;
+    state_d.flags.fault      = 1'b0;
+    state_d.data.addr        = addr_q;
+    state_d.data.target      = external_chunk;
+    state_d.data.target_bits = external_bits;
+    state_d.data.match_base  = root.zero_result;
+    state_d.data.match_bits  = '0;
 
     if (ctl_q.valid && root.valid) begin
-      hit_d = root.zero_valid;
+      state_d.flags.hit = root.zero_valid;
       if (skip_match) begin
         if (internal_hit) begin
-          hit_d        = 1'b1;
-          match_base_d = internal_base;
-          match_bits_d = internal_bits;
+          state_d.flags.hit       = 1'b1;
+          state_d.data.match_base = internal_base;
+          state_d.data.match_bits = internal_bits;
         end
-        walk_d = external_hit && !last_depth && (external_chunk.stage != '0);
+        state_d.flags.walk = external_hit && !last_depth && (external_chunk.stage != '0);
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctl_out_q  <= '0;
-      walk_out_q <= 1'b0;
-      hit_out_q  <= 1'b0;
-    end else begin
-      ctl_out_q  <= ctl_q;
-      walk_out_q <= walk_d;
-      hit_out_q  <= hit_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    addr_out_q        <= addr_q;
-    target_out_q      <= target_d;
-    target_bits_out_q <= target_bits_d;
-    match_base_out_q  <= match_base_d;
-    match_bits_out_q  <= match_bits_d;
-  end
-
-  assign ctl_o         = ctl_out_q;
-  assign addr_o        = addr_out_q;
-  assign walk_o        = walk_out_q;
-  assign target_o      = target_out_q;
-  assign target_bits_o = target_bits_out_q;
-  assign hit_o         = hit_out_q;
-  assign match_base_o  = match_base_out_q;
-  assign match_bits_o  = match_bits_out_q;
-  assign fault_o       = 1'b0;
+  cay_trie_walk_reg u_state (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .state_i(state_d),
+      .state_o(state_o)
+  );
 
   `CAY_ASSERT(KeyOrSlot_A, !(ctl_q.valid && ctl_q.slot))
   `CAY_ASSERT(TableConstant_A, $stable(table_i))
   `CAY_ASSERT(SlotIndexZero_A, slot_here |-> slot_bus_i.index == '0)
   `CAY_ASSERT(RetireNotWithWrite_A, !(retire_i && slot_write))
-  `CAY_ASSERT(WalkOnlyForKeys_A, walk_d |-> ctl_q.valid)
+  `CAY_ASSERT(WalkOnlyForKeys_A, state_d.flags.walk |-> ctl_q.valid)
 
 endmodule

@@ -7,34 +7,18 @@ module cay_trie_stage
 #(
     parameter int unsigned Words = StageWords
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic          [ StageIndexWidth-1:0] stage_i,
-    input  cay_table_e                           table_i,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic          [StageIndexWidth-1:0] stage_i,
+    input  cay_table_e                          table_i,
     // The slot bus is shared by every table, so some of its fields stay unread
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cay_slot_bus_t                        slot_bus_i,
+    input  cay_slot_bus_t                       slot_bus_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  cay_pipe_ctl_t                        ctl_i,
-    input  logic          [       AddrWidth-1:0] addr_i,
-    input  logic                                 walk_i,
-    input  cay_chunk_t                           target_i,
-    input  logic          [       ChunkBits-1:0] target_bits_i,
-    input  logic                                 hit_i,
-    input  logic          [ResultIndexWidth-1:0] match_base_i,
-    input  logic          [       ChunkBits-1:0] match_bits_i,
-    input  logic                                 fault_i,
-    output cay_pipe_ctl_t                        ctl_o,
-    output logic          [       AddrWidth-1:0] addr_o,
-    output logic                                 walk_o,
-    output cay_chunk_t                           target_o,
-    output logic          [       ChunkBits-1:0] target_bits_o,
-    output logic                                 hit_o,
-    output logic          [ResultIndexWidth-1:0] match_base_o,
-    output logic          [       ChunkBits-1:0] match_bits_o,
-    output logic                                 fault_o,
-    output logic                                 rd_valid_o,
-    output logic          [   TrieWordWidth-1:0] rd_data_o
+    input  cay_walk_t                           state_i,
+    output cay_walk_t                           state_o,
+    output logic                                rd_valid_o,
+    output logic          [  TrieWordWidth-1:0] rd_data_o
 );
 
   localparam int unsigned WordAddrWidth = $clog2(Words);
@@ -85,24 +69,8 @@ module cay_trie_stage
   logic leaf_match;
   logic child_ahead;
 
-  // Output registers
-  cay_pipe_ctl_t ctl_d;
-  logic walk_d;
-  cay_chunk_t target_d;
-  logic [ChunkBits-1:0] target_bits_d;
-  logic hit_d;
-  logic [ResultIndexWidth-1:0] match_base_d;
-  logic [ChunkBits-1:0] match_bits_d;
-  logic fault_d;
-  cay_pipe_ctl_t ctl_out_q;
-  logic [AddrWidth-1:0] addr_out_q;
-  logic walk_out_q;
-  cay_chunk_t target_out_q;
-  logic [ChunkBits-1:0] target_bits_out_q;
-  logic hit_out_q;
-  logic [ResultIndexWidth-1:0] match_base_out_q;
-  logic [ChunkBits-1:0] match_bits_out_q;
-  logic fault_out_q;
+  // Next walk state
+  cay_walk_t state_d;
 
   // Finish the previous node's child address and result pointer. The data cycle
   // registers only the masked 64-bit chunks, so the popcount and the base add
@@ -110,22 +78,23 @@ module cay_trie_stage
   cay_trie_rank #(
       .BaseWidth(LeafIndexWidth)
   ) u_child_rank (
-      .base_i(target_i.base),
-      .bits_i(target_bits_i),
+      .base_i(state_i.data.target.base),
+      .bits_i(state_i.data.target_bits),
       .sum_o (child_index)
   );
 
   cay_trie_rank #(
       .BaseWidth(ResultIndexWidth)
   ) u_match_rank (
-      .base_i(match_base_i),
-      .bits_i(match_bits_i),
+      .base_i(state_i.data.match_base),
+      .bits_i(state_i.data.match_bits),
       .sum_o (match_ptr)
   );
 
   // Enable the SRAM for a walk that targets this stage or for a slot
-  assign key_read = ctl_i.valid && walk_i && (target_i.stage == stage_i);
-  assign slot_here = ctl_i.slot && (slot_bus_i.op != SlotIdle)
+  assign key_read = state_i.flags.ctl.valid && state_i.flags.walk
+                  && (state_i.data.target.stage == stage_i);
+  assign slot_here = state_i.flags.ctl.slot && (slot_bus_i.op != SlotIdle)
                    && (slot_bus_i.table_id == table_i)
                    && (slot_bus_i.index[SlotStageLsb+:StageIndexWidth] == stage_i);
   assign sram_ce = key_read || slot_here;
@@ -134,7 +103,7 @@ module cay_trie_stage
   always_comb begin
     if (slot_here) begin
       sram_addr = slot_bus_i.index[WordAddrWidth-1:0];
-    end else if (target_i.kind == ChildLeaf) begin
+    end else if (state_i.data.target.kind == ChildLeaf) begin
       sram_addr = child_index[RecordSelectWidth+:WordAddrWidth];
     end else begin
       sram_addr = child_index[WordAddrWidth-1:0];
@@ -163,19 +132,19 @@ module cay_trie_stage
       hit_q       <= 1'b0;
       fault_q     <= 1'b0;
     end else begin
-      ctl_q       <= ctl_i;
-      walk_q      <= ctl_i.valid && walk_i;
+      ctl_q       <= state_i.flags.ctl;
+      walk_q      <= state_i.flags.ctl.valid && state_i.flags.walk;
       read_q      <= key_read;
       slot_read_q <= slot_here && (slot_bus_i.op == SlotRead);
-      hit_q       <= ctl_i.valid && hit_i;
-      fault_q     <= ctl_i.valid && fault_i;
+      hit_q       <= state_i.flags.ctl.valid && state_i.flags.hit;
+      fault_q     <= state_i.flags.ctl.valid && state_i.flags.fault;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    addr_q         <= addr_i;
-    target_q.stage <= target_i.stage;
-    target_q.kind  <= target_i.kind;
+    addr_q         <= state_i.data.addr;
+    target_q.stage <= state_i.data.target.stage;
+    target_q.kind  <= state_i.data.target.kind;
     target_q.base  <= child_index;
     match_ptr_q    <= match_ptr;
   end
@@ -219,79 +188,55 @@ module cay_trie_stage
 
   // Walk on, end, or pass the key through
   always_comb begin
-    ctl_d         = ctl_q;
-    walk_d        = walk_q;
-    target_d      = target_q;
-    target_bits_d = '0;
-    hit_d         = hit_q;
-    match_base_d  = match_ptr_q;
-    match_bits_d  = '0;
-    fault_d       = fault_q;
+    state_d.flags.ctl        = ctl_q;
+    state_d.flags.walk       = walk_q;
+    state_d.flags.hit        = hit_q;
+    state_d.flags.fault      = fault_q;
+    state_d.data.addr        = addr_q;
+    state_d.data.target      = target_q;
+    state_d.data.target_bits = '0;
+    state_d.data.match_base  = match_ptr_q;
+    state_d.data.match_bits  = '0;
 
     if (node_read) begin
-      walk_d = 1'b0;
+      state_d.flags.walk = 1'b0;
       if (node_fault) begin
-        fault_d = 1'b1;
+        state_d.flags.fault = 1'b1;
       end else if (skip_match) begin
         if (internal_hit) begin
-          hit_d        = 1'b1;
-          match_base_d = internal_base;
-          match_bits_d = internal_bits;
+          state_d.flags.hit       = 1'b1;
+          state_d.data.match_base = internal_base;
+          state_d.data.match_bits = internal_bits;
         end
         if (external_hit && !last_depth && child_ahead) begin
-          walk_d        = 1'b1;
-          target_d      = external_chunk;
-          target_bits_d = external_bits;
+          state_d.flags.walk       = 1'b1;
+          state_d.data.target      = external_chunk;
+          state_d.data.target_bits = external_bits;
         end
       end
     end
 
     if (leaf_read) begin
-      walk_d = 1'b0;
+      state_d.flags.walk = 1'b0;
       if (leaf_fault) begin
-        fault_d = 1'b1;
+        state_d.flags.fault = 1'b1;
       end else if (leaf_match) begin
-        hit_d        = 1'b1;
-        match_base_d = record.result;
+        state_d.flags.hit       = 1'b1;
+        state_d.data.match_base = record.result;
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctl_out_q   <= '0;
-      walk_out_q  <= 1'b0;
-      hit_out_q   <= 1'b0;
-      fault_out_q <= 1'b0;
-    end else begin
-      ctl_out_q   <= ctl_d;
-      walk_out_q  <= walk_d;
-      hit_out_q   <= hit_d;
-      fault_out_q <= fault_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    addr_out_q        <= addr_q;
-    target_out_q      <= target_d;
-    target_bits_out_q <= target_bits_d;
-    match_base_out_q  <= match_base_d;
-    match_bits_out_q  <= match_bits_d;
-  end
-
-  assign ctl_o         = ctl_out_q;
-  assign addr_o        = addr_out_q;
-  assign walk_o        = walk_out_q;
-  assign target_o      = target_out_q;
-  assign target_bits_o = target_bits_out_q;
-  assign hit_o         = hit_out_q;
-  assign match_base_o  = match_base_out_q;
-  assign match_bits_o  = match_bits_out_q;
-  assign fault_o       = fault_out_q;
+  cay_trie_walk_reg u_state (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .state_i(state_d),
+      .state_o(state_o)
+  );
 
   // Return slot reads the cycle after the access
-  assign rd_valid_o    = slot_read_q;
-  assign rd_data_o     = slot_read_q ? sram_rdata : '0;
+  assign rd_valid_o = slot_read_q;
+  assign rd_data_o  = slot_read_q ? sram_rdata : '0;
 
   `CAY_ASSERT_INIT(LastStageIsTop_A, StageCount == (1 << StageIndexWidth))
   `CAY_ASSERT_INIT(WordsFit_A, (Words >= 2) && (Words <= StageWords))
@@ -299,19 +244,22 @@ module cay_trie_stage
   `CAY_ASSERT(StageInRange_A, (stage_i >= StageIndexWidth'(1)) && (32'(stage_i) < StageCount))
   `CAY_ASSERT(StageConstant_A, $stable(stage_i) && $stable(table_i))
 
-  `CAY_ASSERT(KeyOrSlot_A, !(ctl_i.valid && ctl_i.slot))
+  `CAY_ASSERT(KeyOrSlot_A, !(state_i.flags.ctl.valid && state_i.flags.ctl.slot))
   `CAY_ASSERT(CeOnlyWalkOrSlot_A, sram_ce |-> key_read || slot_here)
   `CAY_ASSERT(WriteOnlySlot_A, sram_we |-> slot_here)
-  `CAY_ASSERT(TargetNotPassed_A, ctl_i.valid && walk_i |-> target_i.stage >= stage_i)
-  `CAY_ASSERT(TargetIncreases_A,
-              walk_d && node_read |-> child_ahead && (target_d.stage == external_chunk.stage))
-  `CAY_ASSERT(WalkOnlyForKeys_A, walk_d |-> ctl_d.valid)
+  `CAY_ASSERT(
+      TargetNotPassed_A,
+      state_i.flags.ctl.valid && state_i.flags.walk |-> state_i.data.target.stage >= stage_i)
+  `CAY_ASSERT(
+      TargetIncreases_A,
+      state_d.flags.walk && node_read |-> child_ahead && (state_d.data.target.stage == external_chunk.stage))
   `CAY_ASSERT(SlotWordInRange_A, slot_here |-> 32'(slot_bus_i.index[StageAddrWidth-1:0]) < Words)
-  `CAY_ASSERT(NodeIndexInRange_A,
-              key_read && (target_i.kind == ChildNode) |-> child_index < LeafIndexWidth'(Words))
+  `CAY_ASSERT(
+      NodeIndexInRange_A,
+      key_read && (state_i.data.target.kind == ChildNode) |-> child_index < LeafIndexWidth'(Words))
   `CAY_ASSERT(
       LeafIndexInRange_A,
-      key_read && (target_i.kind == ChildLeaf) |-> (child_index >> RecordSelectWidth) < LeafIndexWidth'(Words))
+      key_read && (state_i.data.target.kind == ChildLeaf) |-> (child_index >> RecordSelectWidth) < LeafIndexWidth'(Words))
   `CAY_ASSERT_KNOWN(CeKnown_A, sram_ce)
 
 endmodule

@@ -1,7 +1,7 @@
 `verilator_config
 
 // Padding bits of the last macro column are written as zero and never read
-lint_off -rule UNUSEDSIGNAL -file "*/cay_sram_sp.sv" -match "*rdata_padded*"
+lint_off -rule UNUSEDSIGNAL -file "*/cay_sram_array.sv" -match "*rdata_padded*"
 
 // A delay line of depth zero is a wire and has no use for its clock and reset
 lint_off -rule UNUSEDSIGNAL -file "*/cay_delay_line.sv" -match "*clk_i*"
