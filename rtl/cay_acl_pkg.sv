@@ -46,6 +46,8 @@ package cay_acl_pkg;
   localparam int unsigned ResultChunkCount = 8;
   localparam int unsigned SkipBytesMax = 8;
   localparam int unsigned LeafBitsWidth = 120;
+  localparam int unsigned ChunkBytes = ChunkBits / 8;
+  localparam int unsigned ByteCountWidth = 4;
 
   // Queues and command path
   localparam int unsigned ResultQueueDepth = 64;
@@ -306,20 +308,32 @@ package cay_acl_pkg;
     logic epoch;
   } cay_pipe_ctl_t;
 
-  // Walk state from one trie stage to the next, flags reset and data not
+  // Rank of a bit within its chunk: the popcounts of the whole bytes below it
+  // and the bits below it in its own byte
+  typedef struct packed {
+    logic [ChunkBytes-1:0][ByteCountWidth-1:0] byte_counts;
+    logic [6:0]                                low_bits;
+  } cay_rank_t;
+
+  // Walk state from one trie stage to the next, flags reset and data not. A
+  // new match found in a data cycle is taken into the result pointer only in
+  // the next access cycle, where take chooses between the new base and rank
+  // and the pointer kept so far.
   typedef struct packed {
     cay_pipe_ctl_t ctl;
     logic          walk;
     logic          hit;
+    logic          take;
     logic          fault;
   } cay_walk_flags_t;
 
   typedef struct packed {
     logic [AddrWidth-1:0]        addr;
     cay_chunk_t                  target;
-    logic [ChunkBits-1:0]        target_bits;
+    cay_rank_t                   target_rank;
     logic [ResultIndexWidth-1:0] match_base;
-    logic [ChunkBits-1:0]        match_bits;
+    cay_rank_t                   match_rank;
+    logic [ResultIndexWidth-1:0] match_kept;
   } cay_walk_data_t;
 
   typedef struct packed {

@@ -16,8 +16,10 @@ module cay_trie_result
     /* verilator lint_on UNUSEDSIGNAL */
     input  cay_pipe_ctl_t                        ctl_i,
     input  logic                                 hit_i,
+    input  logic                                 take_i,
     input  logic          [ResultIndexWidth-1:0] match_base_i,
-    input  logic          [       ChunkBits-1:0] match_bits_i,
+    input  cay_rank_t                            match_rank_i,
+    input  logic          [ResultIndexWidth-1:0] match_kept_i,
     input  logic                                 fault_i,
     output cay_label_t                           label_o,
     output logic                                 epoch_fault_o,
@@ -27,6 +29,7 @@ module cay_trie_result
 
   localparam int unsigned EntryAddrWidth = $clog2(Results);
 
+  logic [ResultIndexWidth-1:0] match_sum;
   logic [ResultIndexWidth-1:0] match_ptr;
   logic key_read;
   logic slot_here;
@@ -51,9 +54,11 @@ module cay_trie_result
       .BaseWidth(ResultIndexWidth)
   ) u_match_rank (
       .base_i(match_base_i),
-      .bits_i(match_bits_i),
-      .sum_o (match_ptr)
+      .rank_i(match_rank_i),
+      .sum_o (match_sum)
   );
+
+  assign match_ptr = take_i ? match_sum : match_kept_i;
 
   // Read only for a key with a match, or for a slot
   assign key_read = ctl_i.valid && hit_i;

@@ -27,6 +27,7 @@ module cay_trie_stage
 
   // Access cycle
   logic [LeafIndexWidth-1:0] child_index;
+  logic [ResultIndexWidth-1:0] match_sum;
   logic [ResultIndexWidth-1:0] match_ptr;
   logic key_read;
   logic slot_here;
@@ -61,25 +62,27 @@ module cay_trie_stage
   logic skip_match;
   logic internal_hit;
   logic [ResultIndexWidth-1:0] internal_base;
-  logic [ChunkBits-1:0] internal_bits;
+  cay_rank_t internal_rank;
   logic external_hit;
   cay_chunk_t external_chunk;
-  logic [ChunkBits-1:0] external_bits;
+  cay_rank_t external_rank;
   logic [LeafBitsWidth-1:0] leaf_care;
   logic leaf_match;
   logic child_ahead;
+  logic node_take;
+  logic leaf_take;
 
   // Next walk state
   cay_walk_t state_d;
 
   // Finish the previous node's child address and result pointer. The data cycle
-  // registers only the masked 64-bit chunks, so the popcount and the base add
-  // sit here, in front of the SRAM address pins.
+  // hands over byte popcounts, so only their sum and the base add sit here, in
+  // front of the SRAM address pins.
   cay_trie_rank #(
       .BaseWidth(LeafIndexWidth)
   ) u_child_rank (
       .base_i(state_i.data.target.base),
-      .bits_i(state_i.data.target_bits),
+      .rank_i(state_i.data.target_rank),
       .sum_o (child_index)
   );
 
@@ -87,9 +90,11 @@ module cay_trie_stage
       .BaseWidth(ResultIndexWidth)
   ) u_match_rank (
       .base_i(state_i.data.match_base),
-      .bits_i(state_i.data.match_bits),
-      .sum_o (match_ptr)
+      .rank_i(state_i.data.match_rank),
+      .sum_o (match_sum)
   );
+
+  assign match_ptr = state_i.flags.take ? match_sum : state_i.data.match_kept;
 
   // Enable the SRAM for a walk that targets this stage or for a slot
   assign key_read = state_i.flags.ctl.valid && state_i.flags.walk
@@ -159,23 +164,21 @@ module cay_trie_stage
   cay_trie_decode u_decode (
       .node_i          (node),
       .addr_i          (addr_q),
+      .stage_i         (stage_i),
       .last_depth_o    (last_depth),
       .skip_match_o    (skip_match),
       .internal_hit_o  (internal_hit),
       .internal_base_o (internal_base),
-      .internal_bits_o (internal_bits),
+      .internal_rank_o (internal_rank),
       .external_hit_o  (external_hit),
       .external_chunk_o(external_chunk),
-      .external_bits_o (external_bits)
+      .external_ahead_o(child_ahead),
+      .external_rank_o (external_rank)
   );
 
   // A word of the wrong kind counts as an entry missing from the epoch
-  assign node_fault  = (node.word_kind != WordNode) || !node.valid[ctl_q.epoch];
-  assign leaf_fault  = (leaf_word.word_kind != WordLeaf) || !record.valid[ctl_q.epoch];
-
-  // End the walk at a child that is not in a later stage. The last stage needs
-  // no case of its own, because its number is the largest a stage field holds.
-  assign child_ahead = external_chunk.stage > stage_i;
+  assign node_fault = (node.word_kind != WordNode) || !node.valid[ctl_q.epoch];
+  assign leaf_fault = (leaf_word.word_kind != WordLeaf) || !record.valid[ctl_q.epoch];
 
   // Compare address bits 8 up to the record length
   always_comb begin
@@ -186,44 +189,44 @@ module cay_trie_stage
 
   assign leaf_match = ~|((addr_q[LeafBitsWidth-1:0] ^ record.bits) & leaf_care);
 
-  // Walk on, end, or pass the key through
+  // Take a new match from a valid node whose skipped bytes agree, or from a
+  // matching leaf record
+  assign node_take  = node_read && !node_fault && skip_match && internal_hit;
+  assign leaf_take  = leaf_read && !leaf_fault && leaf_match;
+
+  // Walk on, end, or pass the key through. A node read passes its child on
+  // even when the walk ends, and a new match on as a candidate beside the
+  // pointer kept so far, so that only the flags wait for the late compares.
+  // No stage reads a child without the walk flag or a candidate without take.
   always_comb begin
     state_d.flags.ctl        = ctl_q;
-    state_d.flags.walk       = walk_q;
-    state_d.flags.hit        = hit_q;
+    state_d.flags.walk       = 1'b0;
+    state_d.flags.hit        = hit_q || node_take || leaf_take;
+    state_d.flags.take       = node_take || leaf_take;
     state_d.flags.fault      = fault_q;
     state_d.data.addr        = addr_q;
     state_d.data.target      = target_q;
-    state_d.data.target_bits = '0;
-    state_d.data.match_base  = match_ptr_q;
-    state_d.data.match_bits  = '0;
+    state_d.data.target_rank = '0;
+    state_d.data.match_base  = internal_base;
+    state_d.data.match_rank  = internal_rank;
+    state_d.data.match_kept  = match_ptr_q;
 
     if (node_read) begin
-      state_d.flags.walk = 1'b0;
+      state_d.data.target      = external_chunk;
+      state_d.data.target_rank = external_rank;
       if (node_fault) begin
         state_d.flags.fault = 1'b1;
-      end else if (skip_match) begin
-        if (internal_hit) begin
-          state_d.flags.hit       = 1'b1;
-          state_d.data.match_base = internal_base;
-          state_d.data.match_bits = internal_bits;
-        end
-        if (external_hit && !last_depth && child_ahead) begin
-          state_d.flags.walk       = 1'b1;
-          state_d.data.target      = external_chunk;
-          state_d.data.target_bits = external_bits;
-        end
+      end else begin
+        state_d.flags.walk = skip_match && external_hit && !last_depth && child_ahead;
       end
-    end
-
-    if (leaf_read) begin
-      state_d.flags.walk = 1'b0;
+    end else if (leaf_read) begin
+      state_d.data.match_base = record.result;
+      state_d.data.match_rank = '0;
       if (leaf_fault) begin
         state_d.flags.fault = 1'b1;
-      end else if (leaf_match) begin
-        state_d.flags.hit       = 1'b1;
-        state_d.data.match_base = record.result;
       end
+    end else begin
+      state_d.flags.walk = walk_q;
     end
   end
 
@@ -253,6 +256,7 @@ module cay_trie_stage
   `CAY_ASSERT(
       TargetIncreases_A,
       state_d.flags.walk && node_read |-> child_ahead && (state_d.data.target.stage == external_chunk.stage))
+  `CAY_ASSERT(TakeOnlyOnRead_A, state_d.flags.take |-> read_q && state_d.flags.hit)
   `CAY_ASSERT(SlotWordInRange_A, slot_here |-> 32'(slot_bus_i.index[StageAddrWidth-1:0]) < Words)
   `CAY_ASSERT(
       NodeIndexInRange_A,
