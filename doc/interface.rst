@@ -84,29 +84,45 @@ Build parameters
 
    * - Parameter
      - Default
-     - Effect when 0
+     - Effect
    * - ``SrcTrieEn``
      - 1
-     - No source trie. The source label and length are zero for every key.
-       The tables ``SRC_ROOT``, ``SRC_TRIE`` and ``SRC_RESULT`` are absent
+     - At 0 there is no source trie. The source label and length are zero
+       for every key. The tables ``SRC_ROOT``, ``SRC_TRIE`` and
+       ``SRC_RESULT`` are absent
    * - ``PortRangeEn``
      - 1
-     - No range encoder. Both range vectors are zero. The tables
-       ``SRC_RANGE`` and ``DST_RANGE`` are absent
+     - At 0 there is no range encoder. Both range vectors are zero. The
+       tables ``SRC_RANGE`` and ``DST_RANGE`` are absent
    * - ``CountersEn``
      - 1
-     - No packet counters. The table ``COUNTER`` is absent and the block
-       takes its first key and AXI transfer in the second cycle after reset
-       is released
+     - At 0 there are no packet counters. The table ``COUNTER`` is absent and
+       the block takes its first key and AXI transfer in the second cycle
+       after reset is released
    * - ``TrieWords``
      - 1024
      - Words per trie stage. Reduced only for layout runs
    * - ``TrieResults``
      - 16384
      - Result entries per trie. Reduced only for layout runs
+   * - ``Banks``
+     - 16
+     - Rule banks present, 1 to 16. Reduced only for layout runs
+   * - ``BankRules``
+     - 128
+     - Rules present in each bank, 1 to 128. Reduced only for layout runs
 
 A command that names an absent table is an invalid command. The smallest build
 sets the first three parameters to 0.
+
+``Banks`` and ``BankRules`` leave every port, register, table index range and
+the rule index format (bank * 128 + entry) as they are. Rule i is present when
+its bank is below ``Banks`` and its entry below ``BankRules``. An absent rule
+never hits. A WRITE of ``RULE`` or ``RULE_VALID`` to an absent rule is a valid
+command that takes its slot, sets no STATUS bit and changes nothing, and a
+READ of ``RULE_VALID`` returns 0 for it. ``ACTION`` and ``COUNTER`` keep all
+2,048 entries. The BANKS register counts only the enabled banks that are
+present.
 
 Key and result
 --------------

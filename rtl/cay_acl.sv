@@ -8,9 +8,11 @@ module cay_acl
   parameter bit          SrcTrieEn   = 1'b1,
   parameter bit          PortRangeEn = 1'b1,
   parameter bit          CountersEn  = 1'b1,
-  // Reduced memory depths, for layout runs only
+  // Reduced sizes, for layout runs only
   parameter int unsigned TrieWords   = StageWords,
-  parameter int unsigned TrieResults = ResultEntries
+  parameter int unsigned TrieResults = ResultEntries,
+  parameter int unsigned Banks       = BankCount,
+  parameter int unsigned BankRules   = BankEntries
 ) (
   input  logic        clk_i,
   input  logic        rst_ni,
@@ -201,7 +203,10 @@ module cay_acl
   end
 
   // Ternary match array
-  cay_tcam_array u_array (
+  cay_tcam_array #(
+    .Banks     (Banks),
+    .BankRules (BankRules)
+  ) u_array (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .test_en_i      (test_en_i),

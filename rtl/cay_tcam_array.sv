@@ -4,7 +4,11 @@
 
 module cay_tcam_array
   import cay_acl_pkg::*;
-(
+#(
+    // Banks and entries per bank present, for reduced layout runs
+    parameter int unsigned Banks     = BankCount,
+    parameter int unsigned BankRules = BankEntries
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic test_en_i,
@@ -82,7 +86,7 @@ module cay_tcam_array
   // Count the banks this key enables
   always_comb begin
     bank_count = '0;
-    for (int unsigned b = 0; b < BankCount; b++) begin
+    for (int unsigned b = 0; b < Banks; b++) begin
       bank_count = bank_count + CountWidth'(side_i.bank_mask[b]);
     end
   end
@@ -134,10 +138,12 @@ module cay_tcam_array
   end
 
   // Instantiate banks
-  for (genvar b = 0; b < BankCount; b++) begin : gen_bank
+  for (genvar b = 0; b < Banks; b++) begin : gen_bank
     localparam logic [BankIndexWidth-1:0] BankId = BankIndexWidth'(unsigned'(b));
 
-    cay_tcam_bank u_bank (
+    cay_tcam_bank #(
+        .Entries(BankRules)
+    ) u_bank (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .test_en_i     (test_en_i),
@@ -160,6 +166,11 @@ module cay_tcam_array
         .entry_valid_o (bank_valid[b]),
         .hits_o        (bank_hits[b*BankEntries+:BankEntries])
     );
+  end
+
+  for (genvar b = Banks; b < BankCount; b++) begin : gen_absent
+    assign bank_valid[b]                         = '0;
+    assign bank_hits[b*BankEntries+:BankEntries] = '0;
   end
 
   // Read valid bits in two steps, bank then array
@@ -193,6 +204,7 @@ module cay_tcam_array
   assign lookup_o       = lookup_q;
   assign lookup_banks_o = lookup_banks_q;
 
+  `CAY_ASSERT_INIT(BanksInRange_A, (Banks >= 1) && (Banks <= BankCount))
   `CAY_ASSERT(SideSlotNotKey_A, !(side_i.ctl.valid && side_i.ctl.slot))
   `CAY_ASSERT(SrcLenInRange_A, side_i.ctl.valid |-> src_label_i.len <= LabelLenWidth'(LabelWidth))
   `CAY_ASSERT(DstLenInRange_A, side_i.ctl.valid |-> dst_label_i.len <= LabelLenWidth'(LabelWidth))

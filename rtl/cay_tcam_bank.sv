@@ -4,7 +4,10 @@
 
 module cay_tcam_bank
   import cay_acl_pkg::*;
-(
+#(
+    // Entries present, the rest never hit and read back invalid
+    parameter int unsigned Entries = BankEntries
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic test_en_i,
@@ -77,7 +80,7 @@ module cay_tcam_bank
   end
 
   // Instantiate entries
-  for (genvar e = 0; e < BankEntries; e++) begin : gen_entry
+  for (genvar e = 0; e < Entries; e++) begin : gen_entry
     cay_tcam_entry u_entry (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -101,6 +104,11 @@ module cay_tcam_bank
     );
   end
 
+  for (genvar e = Entries; e < BankEntries; e++) begin : gen_absent
+    assign match[e]       = 1'b0;
+    assign entry_valid[e] = '0;
+  end
+
   // Register hits, none for a disabled bank
   always_ff @(posedge clk_i) begin
     hits_q <= active_q ? match : '0;
@@ -109,6 +117,7 @@ module cay_tcam_bank
   assign hits_o        = hits_q;
   assign entry_valid_o = entry_valid[entry_i];
 
+  `CAY_ASSERT_INIT(EntriesInRange_A, (Entries >= 1) && (Entries <= BankEntries))
   `CAY_ASSERT(OneEntryWritten_A, $onehot0(select))
   `CAY_ASSERT(NoHitsWhenIdle_A, !$past(active_q) |-> hits_q == '0)
 
