@@ -46,6 +46,8 @@ module cay_tcam_array
   logic            [       TagWidth-1:0]      hit_tag_q;
   logic                                       lookup_q;
   logic            [     CountWidth-1:0]      lookup_banks_q;
+  logic                                       slot_ahead;
+  logic                                       rule_slot;
   logic                                       slot_here;
   logic                                       write_rule;
   logic                                       write_valid_only;
@@ -111,15 +113,18 @@ module cay_tcam_array
     hit_tag_q     <= operand_tag_q;
   end
 
-  // Decode the slot at the compare step
+  // Hand a rule slot to its bank one step ahead of the compare step. The bank
+  // registers it and writes at the compare step, as a key would compare.
+  assign slot_ahead = side_i.ctl.slot && (slot_bus_i.op != SlotIdle);
+  assign rule_slot = slot_ahead && (slot_bus_i.table_id inside {TableRule, TableRuleValid});
+  assign write_rule = (slot_bus_i.op == SlotWrite) && (slot_bus_i.table_id == TableRule);
+  assign write_valid_only = (slot_bus_i.op == SlotWrite) && (slot_bus_i.table_id == TableRuleValid);
+  assign write_any = write_rule || write_valid_only;
+
+  // Read valid bits at the compare step
   assign slot_here = operand_ctl_q.slot && (slot_bus_i.op != SlotIdle);
-  assign write_rule       = slot_here && (slot_bus_i.op == SlotWrite)
-                          && (slot_bus_i.table_id == TableRule);
-  assign write_valid_only = slot_here && (slot_bus_i.op == SlotWrite)
-                          && (slot_bus_i.table_id == TableRuleValid);
   assign read_valid       = slot_here && (slot_bus_i.op == SlotRead)
                           && (slot_bus_i.table_id == TableRuleValid);
-  assign write_any = write_rule || write_valid_only;
 
   assign slot_index = slot_bus_i.index[RuleIndexWidth-1:0];
   assign slot_bank = slot_index[RuleIndexWidth-1-:BankIndexWidth];
@@ -151,18 +156,19 @@ module cay_tcam_array
         .key_i         (key),
         .cover_i       (key_cover),
         .key_epoch_i   (side_i.ctl.epoch),
-        .write_i       (write_any && (slot_bank == BankId)),
+        .request_i     (rule_slot && (slot_bank == BankId)),
+        .write_i       (write_any),
         .entry_i       (slot_entry),
-        .retire_i      (retire_i),
         .write_fields_i(write_rule),
         .write_label_i (write_label),
         .write_valid_i (write_valid),
-        .copy_half_i   (copy_half),
         .value_i       (wdata.value),
         .care_i        (wdata.care),
         .label_value_i (wdata.label_value),
         .label_care_i  (wdata.label_care),
         .wvalid_i      (wvalid),
+        .retire_i      (retire_i),
+        .copy_half_i   (copy_half),
         .entry_valid_o (bank_valid[b]),
         .hits_o        (bank_hits[b*BankEntries+:BankEntries])
     );
@@ -213,7 +219,7 @@ module cay_tcam_array
       slot_here && (slot_bus_i.table_id inside {TableRule, TableRuleValid}) |-> slot_bus_i.index < CmdIndexWidth'(RuleCount))
   `CAY_ASSERT(NoRuleRead_A,
               !(slot_here && (slot_bus_i.op == SlotRead) && (slot_bus_i.table_id == TableRule)))
-  `CAY_ASSERT(WriteNotRetire_A, !(write_any && retire_i))
+  `CAY_ASSERT(RuleSlotNotRetire_A, !(rule_slot && retire_i))
   `CAY_ASSERT(ReadDataQuiet_A, !rd_valid_o |-> rd_data_o == '0)
   `CAY_ASSERT(ReadPulse_A, rd_valid_o |=> !rd_valid_o)
   `CAY_ASSERT(MatchCtlKnown_A, !$isunknown(match_o.ctl))

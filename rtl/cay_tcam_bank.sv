@@ -18,36 +18,52 @@ module cay_tcam_bank
     input cay_label_pair_t cover_i,
     input logic            key_epoch_i,
 
-    // Entry updates
+    // Entry updates, taken one cycle ahead of the write
+    input logic                                   request_i,
     input logic                                   write_i,
     input logic             [EntryIndexWidth-1:0] entry_i,
-    input logic                                   retire_i,
     input logic                                   write_fields_i,
     input logic             [                1:0] write_label_i,
     input logic             [                1:0] write_valid_i,
-    input logic             [                1:0] copy_half_i,
     input cay_rule_fields_t                       value_i,
     input cay_rule_fields_t                       care_i,
     input cay_label_pair_t                        label_value_i,
     input cay_label_pair_t                        label_care_i,
     input logic                                   wvalid_i,
 
-    // Valid bits of entry_i, for read-back
+    // Retire copy, applied one cycle later
+    input logic       retire_i,
+    input logic [1:0] copy_half_i,
+
+    // Valid bits of the requested entry, for read-back
     output logic [1:0] entry_valid_o,
 
     // Hits, one cycle after the operands
     output logic [BankEntries-1:0] hits_o
 );
 
-  logic                                   active_q;
-  logic                                   operand_clk;
-  cay_search_key_t                        key_q;
-  cay_label_pair_t                        cover_q;
-  logic                                   epoch_q;
-  logic            [BankEntries-1:0]      select;
-  logic            [BankEntries-1:0]      match;
-  logic            [BankEntries-1:0][1:0] entry_valid;
-  logic            [BankEntries-1:0]      hits_q;
+  logic                                        active_q;
+  logic                                        operand_clk;
+  cay_search_key_t                             key_q;
+  cay_label_pair_t                             cover_q;
+  logic                                        epoch_q;
+  logic                                        request_clk;
+  logic                                        write_q;
+  logic             [EntryIndexWidth-1:0]      entry_q;
+  logic                                        write_fields_q;
+  logic             [                1:0]      write_label_q;
+  logic             [                1:0]      write_valid_q;
+  cay_rule_fields_t                            value_q;
+  cay_rule_fields_t                            care_q;
+  cay_label_pair_t                             label_value_q;
+  cay_label_pair_t                             label_care_q;
+  logic                                        wvalid_q;
+  logic                                        retire_q;
+  logic             [                1:0]      copy_half_q;
+  logic             [    BankEntries-1:0]      select;
+  logic             [    BankEntries-1:0]      match;
+  logic             [    BankEntries-1:0][1:0] entry_valid;
+  logic             [    BankEntries-1:0]      hits_q;
 
   // Hold operands so a disabled bank does not toggle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -73,10 +89,45 @@ module cay_tcam_bank
     end
   end
 
+  // Register the update here, so that the slot bus drives one load per bank
+  // and each bank register drives its own entries
+  cay_clock_gate u_request_gate (
+      .clk_i    (clk_i),
+      .en_i     (request_i),
+      .test_en_i(test_en_i),
+      .clk_o    (request_clk)
+  );
+
+  always_ff @(posedge request_clk) begin
+    if (request_i) begin
+      entry_q        <= entry_i;
+      write_fields_q <= write_fields_i;
+      write_label_q  <= write_label_i;
+      write_valid_q  <= write_valid_i;
+      value_q        <= value_i;
+      care_q         <= care_i;
+      label_value_q  <= label_value_i;
+      label_care_q   <= label_care_i;
+      wvalid_q       <= wvalid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q     <= 1'b0;
+      retire_q    <= 1'b0;
+      copy_half_q <= '0;
+    end else begin
+      write_q     <= request_i && write_i;
+      retire_q    <= retire_i;
+      copy_half_q <= copy_half_i;
+    end
+  end
+
   // Decode the written entry
   always_comb begin
     select = '0;
-    select[entry_i] = write_i;
+    select[entry_q] = write_q;
   end
 
   // Instantiate entries
@@ -86,16 +137,16 @@ module cay_tcam_bank
         .rst_ni        (rst_ni),
         .test_en_i     (test_en_i),
         .select_i      (select[e]),
-        .retire_i      (retire_i),
-        .write_fields_i(write_fields_i),
-        .write_label_i (write_label_i),
-        .write_valid_i (write_valid_i),
-        .copy_half_i   (copy_half_i),
-        .value_i       (value_i),
-        .care_i        (care_i),
-        .label_value_i (label_value_i),
-        .label_care_i  (label_care_i),
-        .wvalid_i      (wvalid_i),
+        .retire_i      (retire_q),
+        .write_fields_i(write_fields_q),
+        .write_label_i (write_label_q),
+        .write_valid_i (write_valid_q),
+        .copy_half_i   (copy_half_q),
+        .value_i       (value_q),
+        .care_i        (care_q),
+        .label_value_i (label_value_q),
+        .label_care_i  (label_care_q),
+        .wvalid_i      (wvalid_q),
         .key_i         (key_q),
         .cover_i       (cover_q),
         .key_epoch_i   (epoch_q),
@@ -115,10 +166,11 @@ module cay_tcam_bank
   end
 
   assign hits_o        = hits_q;
-  assign entry_valid_o = entry_valid[entry_i];
+  assign entry_valid_o = entry_valid[entry_q];
 
   `CAY_ASSERT_INIT(EntriesInRange_A, (Entries >= 1) && (Entries <= BankEntries))
   `CAY_ASSERT(OneEntryWritten_A, $onehot0(select))
+  `CAY_ASSERT(WriteNotRetire_A, !(write_q && retire_q))
   `CAY_ASSERT(NoHitsWhenIdle_A, !$past(active_q) |-> hits_q == '0)
 
 endmodule
