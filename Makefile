@@ -15,6 +15,7 @@ BUILD := build
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_RESULTS := $(SYNTH_DIR)/results/asap7/$(TOP)/base
+SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/$(TOP)/base
 ORFS := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(TOP) WORK_HOME=$(CURDIR)/$(SYNTH_DIR) \
 	NUM_CORES=$(NPROC)
@@ -89,21 +90,34 @@ formal:
 mutants:
 	python3 dv/mutants/run.py $(MUTANT_UNITS)
 
+# OpenSTA on one netlist: $(1) top, $(2) netlist, $(3) log, then extra variables
+STA = TMPDIR=/tmp CAY_TOP=$(1) CAY_NETLIST=$(2) CAY_DETAIL=$(basename $(3)).rpt $(4) \
+	CAY_LIBS="$$($(ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	sta -no_init -no_splash -exit syn/timing.tcl 2>&1 | grep -v '^Warning 1212' | tee $(3)
+
+# The flat netlist of the whole block takes too much memory in OpenSTA, so the
+# bank is timed on its own and the top level sees it as the model written then
 synth:
 	@test -f $(FLOW_HOME)/Makefile || { echo "ORFS not found in $(FLOW_HOME)"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
 	@echo "== synth: ORFS yosys on ASAP7, work in $(SYNTH_DIR)"
 	TMPDIR=/tmp $(ORFS) $(CURDIR)/$(SYNTH_RESULTS)/1_2_yosys.v
 	@echo "== timing: OpenSTA on the synthesized netlist at the slow corner"
-	TMPDIR=/tmp CAY_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v CAY_TOP=$(TOP) \
-	  CAY_LIBS="$$($(ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	  sta -no_init -no_splash -exit syn/timing.tcl 2>&1 | tee $(SYNTH_DIR)/timing.log
+	python3 syn/timing_report.py split $(SYNTH_RESULTS)/1_2_yosys.v cay_tcam_bank \
+	  $(SYNTH_DIR)/bank.v $(SYNTH_DIR)/top.v
+	$(call STA,cay_tcam_bank,$(SYNTH_DIR)/bank.v,$(SYNTH_DIR)/timing_bank.log,\
+	  CAY_MODEL=$(SYNTH_DIR)/cay_tcam_bank.lib)
+	$(call STA,$(TOP),$(SYNTH_DIR)/top.v,$(SYNTH_DIR)/timing_top.log,\
+	  CAY_MODEL_LIBS=$(SYNTH_DIR)/cay_tcam_bank.lib)
+	python3 syn/timing_report.py report $(SYNTH_REPORTS)/synth_stat.txt \
+	  $(SYNTH_DIR)/timing_bank.log $(SYNTH_DIR)/timing_top.log | tee $(SYNTH_DIR)/timing_summary.txt
 
 # One unit at full size, for timing while the whole block is too slow to
-# synthesize (for example: make synth-unit UNIT=cay_trie_stage UNIT_PARAMS="Stage 1")
+# synthesize (for example: make synth-unit UNIT=cay_trie_stage)
 UNIT ?= cay_tcam_bank
 UNIT_PARAMS ?=
 UNIT_DIR := $(BUILD)/synth_$(UNIT)
+UNIT_BASE := $(UNIT_DIR)/results/asap7/$(UNIT)/base
 
 synth-unit:
 	@mkdir -p $(UNIT_DIR)
@@ -112,9 +126,9 @@ synth-unit:
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(UNIT_DIR) NUM_CORES=$(NPROC) \
 	  DESIGN_NAME=$(UNIT) VERILOG_TOP_PARAMS="$(UNIT_PARAMS)" \
 	  VERILOG_FILES="$(CURDIR)/rtl/cay_acl_pkg.sv $(CURDIR)/rtl/$(UNIT).sv" synth
-	TMPDIR=/tmp CAY_NETLIST=$(UNIT_DIR)/results/asap7/$(UNIT)/base/1_2_yosys.v CAY_TOP=$(UNIT) \
-	  CAY_LIBS="$$($(ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	  sta -no_init -no_splash -exit syn/timing.tcl 2>&1 | tee $(UNIT_DIR)/timing.log
+	$(call STA,$(UNIT),$(UNIT_BASE)/1_2_yosys.v,$(UNIT_DIR)/timing.log)
+	python3 syn/timing_report.py report $(UNIT_DIR)/reports/asap7/$(UNIT)/base/synth_stat.txt \
+	  $(UNIT_DIR)/timing.log | tee $(UNIT_DIR)/timing_summary.txt
 
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/test $(BUILD)/synth

@@ -14,12 +14,22 @@ export VERILOG_DEFINES = -D SYNTHESIS -D CAY_USE_MACROS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = -y $(CAY_ROOT)/rtl --libext .sv
 export SYNTH_ARGS = -noabc
-# Keep stages and banks as modules, so that resource sharing runs per module;
-# the flat design sat in Yosys's share pass for over 40 minutes
+# Keep stages and banks as modules, so that resource sharing runs per module.
+# The flat design sat in Yosys's share pass for over 40 minutes.
 export SYNTH_HIERARCHICAL = 1
-# Map each parameter-free module once, not once per instance
+# Flatten modules below 1,000 NAND2 equivalents (the ASAP7 default), which
+# folds every clock gate into its owner
+export SYNTH_MINIMUM_KEEP_SIZE = 1000
+# Keep the rule entry and the bank whatever their size, so that the 2,048
+# entries and 16 banks stay single modules that are mapped once
+CAY_KEEP_cay_acl = cay_tcam_entry cay_tcam_bank
+CAY_KEEP_cay_tcam_array = cay_tcam_entry cay_tcam_bank
+CAY_KEEP_cay_tcam_bank = cay_tcam_entry
+export SYNTH_KEEP_MODULES = $(CAY_KEEP_$(DESIGN_NAME))
+# Map each module whose instances are all identical once, not once per instance
 export SYNTH_CANONICALIZE_TCL = $(CAY_ROOT)/syn/merge_modules.tcl
-export CAY_MERGE_MODULES ?= cay_clock_gate cay_tcam_entry cay_tcam_bank
+export CAY_MERGE_MODULES ?= cay_clock_gate cay_tcam_entry cay_tcam_bank cay_trie_stage cay_trie_root \
+  cay_trie_result
 export SDC_FILE = $(CAY_ROOT)/syn/cay_acl.sdc
 
 # Memory macros
