@@ -4,7 +4,11 @@
 
 module cay_tcam_array
   import cay_acl_pkg::*;
-(
+#(
+    // Banks and entries per bank present, for reduced layout runs
+    parameter int unsigned Banks     = BankCount,
+    parameter int unsigned BankRules = BankEntries
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic test_en_i,
@@ -42,6 +46,8 @@ module cay_tcam_array
   logic            [       TagWidth-1:0]      hit_tag_q;
   logic                                       lookup_q;
   logic            [     CountWidth-1:0]      lookup_banks_q;
+  logic                                       slot_ahead;
+  logic                                       rule_slot;
   logic                                       slot_here;
   logic                                       write_rule;
   logic                                       write_valid_only;
@@ -82,7 +88,7 @@ module cay_tcam_array
   // Count the banks this key enables
   always_comb begin
     bank_count = '0;
-    for (int unsigned b = 0; b < BankCount; b++) begin
+    for (int unsigned b = 0; b < Banks; b++) begin
       bank_count = bank_count + CountWidth'(side_i.bank_mask[b]);
     end
   end
@@ -107,15 +113,18 @@ module cay_tcam_array
     hit_tag_q     <= operand_tag_q;
   end
 
-  // Decode the slot at the compare step
+  // Hand a rule slot to its bank one step ahead of the compare step. The bank
+  // registers it and writes at the compare step, as a key would compare.
+  assign slot_ahead = side_i.ctl.slot && (slot_bus_i.op != SlotIdle);
+  assign rule_slot = slot_ahead && (slot_bus_i.table_id inside {TableRule, TableRuleValid});
+  assign write_rule = (slot_bus_i.op == SlotWrite) && (slot_bus_i.table_id == TableRule);
+  assign write_valid_only = (slot_bus_i.op == SlotWrite) && (slot_bus_i.table_id == TableRuleValid);
+  assign write_any = write_rule || write_valid_only;
+
+  // Read valid bits at the compare step
   assign slot_here = operand_ctl_q.slot && (slot_bus_i.op != SlotIdle);
-  assign write_rule       = slot_here && (slot_bus_i.op == SlotWrite)
-                          && (slot_bus_i.table_id == TableRule);
-  assign write_valid_only = slot_here && (slot_bus_i.op == SlotWrite)
-                          && (slot_bus_i.table_id == TableRuleValid);
   assign read_valid       = slot_here && (slot_bus_i.op == SlotRead)
                           && (slot_bus_i.table_id == TableRuleValid);
-  assign write_any = write_rule || write_valid_only;
 
   assign slot_index = slot_bus_i.index[RuleIndexWidth-1:0];
   assign slot_bank = slot_index[RuleIndexWidth-1-:BankIndexWidth];
@@ -134,10 +143,12 @@ module cay_tcam_array
   end
 
   // Instantiate banks
-  for (genvar b = 0; b < BankCount; b++) begin : gen_bank
+  for (genvar b = 0; b < Banks; b++) begin : gen_bank
     localparam logic [BankIndexWidth-1:0] BankId = BankIndexWidth'(unsigned'(b));
 
-    cay_tcam_bank u_bank (
+    cay_tcam_bank #(
+        .Entries(BankRules)
+    ) u_bank (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .test_en_i     (test_en_i),
@@ -145,21 +156,27 @@ module cay_tcam_array
         .key_i         (key),
         .cover_i       (key_cover),
         .key_epoch_i   (side_i.ctl.epoch),
-        .write_i       (write_any && (slot_bank == BankId)),
+        .request_i     (rule_slot && (slot_bank == BankId)),
+        .write_i       (write_any),
         .entry_i       (slot_entry),
-        .retire_i      (retire_i),
         .write_fields_i(write_rule),
         .write_label_i (write_label),
         .write_valid_i (write_valid),
-        .copy_half_i   (copy_half),
         .value_i       (wdata.value),
         .care_i        (wdata.care),
         .label_value_i (wdata.label_value),
         .label_care_i  (wdata.label_care),
         .wvalid_i      (wvalid),
+        .retire_i      (retire_i),
+        .copy_half_i   (copy_half),
         .entry_valid_o (bank_valid[b]),
         .hits_o        (bank_hits[b*BankEntries+:BankEntries])
     );
+  end
+
+  for (genvar b = Banks; b < BankCount; b++) begin : gen_absent
+    assign bank_valid[b]                         = '0;
+    assign bank_hits[b*BankEntries+:BankEntries] = '0;
   end
 
   // Read valid bits in two steps, bank then array
@@ -193,6 +210,7 @@ module cay_tcam_array
   assign lookup_o       = lookup_q;
   assign lookup_banks_o = lookup_banks_q;
 
+  `CAY_ASSERT_INIT(BanksInRange_A, (Banks >= 1) && (Banks <= BankCount))
   `CAY_ASSERT(SideSlotNotKey_A, !(side_i.ctl.valid && side_i.ctl.slot))
   `CAY_ASSERT(SrcLenInRange_A, side_i.ctl.valid |-> src_label_i.len <= LabelLenWidth'(LabelWidth))
   `CAY_ASSERT(DstLenInRange_A, side_i.ctl.valid |-> dst_label_i.len <= LabelLenWidth'(LabelWidth))
@@ -201,7 +219,7 @@ module cay_tcam_array
       slot_here && (slot_bus_i.table_id inside {TableRule, TableRuleValid}) |-> slot_bus_i.index < CmdIndexWidth'(RuleCount))
   `CAY_ASSERT(NoRuleRead_A,
               !(slot_here && (slot_bus_i.op == SlotRead) && (slot_bus_i.table_id == TableRule)))
-  `CAY_ASSERT(WriteNotRetire_A, !(write_any && retire_i))
+  `CAY_ASSERT(RuleSlotNotRetire_A, !(rule_slot && retire_i))
   `CAY_ASSERT(ReadDataQuiet_A, !rd_valid_o |-> rd_data_o == '0)
   `CAY_ASSERT(ReadPulse_A, rd_valid_o |=> !rd_valid_o)
   `CAY_ASSERT(MatchCtlKnown_A, !$isunknown(match_o.ctl))
