@@ -26,7 +26,7 @@ BUILD_ARGS_macros := -F $(RTL_LIST) +define+CAY_USE_MACROS $(MACRO_MODELS)
 LINT_BUILDS := default min macros
 ELAB_BUILDS := default min
 
-.PHONY: help lint elab test coverage model formal mutants synth synth-unit clean
+.PHONY: help lint elab test coverage model formal mutants synth synth-unit pnr gate gate-reset gate-test clean
 
 help:
 	@echo "make lint    Verilator -Wall and slang on every build of $(TOP)"
@@ -38,6 +38,9 @@ help:
 	@echo "make mutants one-line RTL faults of dv/mutants/mutants.tsv against their tests"
 	@echo "make synth   ORFS synthesis on ASAP7 and timing at the slow corner"
 	@echo "make synth-unit UNIT=<module> [UNIT_PARAMS=...]  the same for one unit"
+	@echo "make pnr [PNR_UNITS=...]  ORFS layout of each unit at reduced size and its pass check"
+	@echo "make pnr-<module>  the layout of one unit"
+	@echo "make gate    gate-level reset check (Icarus) and top-level test (Verilator) of the netlist"
 
 lint: $(addprefix lint-,$(LINT_BUILDS))
 	@echo "lint passed"
@@ -116,5 +119,76 @@ synth-unit:
 	  CAY_LIBS="$$($(ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  sta -no_init -no_splash -exit syn/timing.tcl 2>&1 | tee $(UNIT_DIR)/timing.log
 
+# Layout of each unit at the sizes of syn/units.mk, one unit at a time,
+# then the pass check of syn/check_pnr.py on all of them
+PNR_UNITS ?= cay_trie_stage cay_key_frontend cay_update_engine cay_reg_window cay_port_range
+PNR_CORES ?= 4
+PNR_DIR := $(BUILD)/pnr
+
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	python3 syn/check_pnr.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) || status=1; \
+	exit $$status
+
+pnr-%:
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "== pnr $*: ORFS on ASAP7, work in $(PNR_DIR)/$*, $$(free -g | awk '/Mem/ {print $$7}') GB free"
+	TMPDIR=/tmp /usr/bin/time -f "elapsed %e s, peak memory %M kB" -o $(PNR_DIR)/$*/run_time.txt \
+	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* NUM_CORES=$(PNR_CORES) \
+	  DESIGN_NAME=$* VERILOG_FILES="$(CURDIR)/rtl/cay_acl_pkg.sv $(CURDIR)/rtl/$*.sv" \
+	  finish > $(PNR_DIR)/$*/flow.log 2>&1 || \
+	  { tail -20 $(PNR_DIR)/$*/flow.log; echo "pnr $* failed, log $(PNR_DIR)/$*/flow.log"; exit 1; }
+	@cat $(PNR_DIR)/$*/run_time.txt
+
+# Gate level: the smallest build at reduced memory sizes, synthesized by
+# ORFS and simulated with the ASAP7 cell models (outside CI)
+GATE_DIR := $(BUILD)/gate
+GATE_PARAMS ?= SrcTrieEn 0 PortRangeEn 0 CountersEn 0 TrieWords 256 TrieResults 2048
+GATE_SYNTH := $(GATE_DIR)/synth/results/asap7/$(TOP)/base/1_2_yosys.v
+GATE_NETLIST := $(GATE_DIR)/cay_acl_netlist.v
+GATE_TEST ?= basic_classify
+ASAP7_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GATE_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	--x-assign unique --x-initial unique --timescale 1ns/1ps -CFLAGS -O1
+
+$(GATE_SYNTH): $(wildcard rtl/*.sv rtl/*.svh) syn/config.mk
+	@mkdir -p $(GATE_DIR)/synth
+	@echo "== gate synth: $(TOP) with $(GATE_PARAMS)"
+	TMPDIR=/tmp $(ORFS) WORK_HOME=$(CURDIR)/$(GATE_DIR)/synth NUM_CORES=$(PNR_CORES) \
+	  VERILOG_TOP_PARAMS="$(GATE_PARAMS)" $(CURDIR)/$@
+
+# Rename the netlist top, so that dv/gate/cay_acl_gate.sv can take its place
+$(GATE_NETLIST): $(GATE_SYNTH)
+	sed -E 's/^module $(TOP)([ (])/module cay_acl_netlist\1/' $< > $@
+	@grep -q "^module cay_acl_netlist" $@ || { echo "no top module $(TOP) in $<"; exit 1; }
+
+gate: gate-reset gate-test
+
+gate-reset: $(GATE_NETLIST)
+	@test -n "$(ASAP7_MODELS)" || { echo "ASAP7 cell models not found under $(FLOW_HOME)"; exit 1; }
+	@echo "== gate-reset: Icarus, netlist from unknown state through reset"
+	iverilog -g2012 -DSYNTHESIS -I rtl -s cay_gate_reset_tb -o $(GATE_DIR)/reset.vvp \
+	  rtl/cay_acl_pkg.sv $(ASAP7_MODELS) $(MACRO_MODELS) $(GATE_NETLIST) dv/gate/cay_gate_reset_tb.sv \
+	  2>&1 | { grep -v "sorry: ifnone with an edge-sensitive path" || true; } | tee $(GATE_DIR)/reset_build.log
+	vvp -n $(GATE_DIR)/reset.vvp 2>&1 | tee $(GATE_DIR)/reset.log
+	@grep -q "^TEST PASSED" $(GATE_DIR)/reset.log || { echo "gate-reset failed, log $(GATE_DIR)/reset.log"; exit 1; }
+
+gate-test: $(GATE_NETLIST)
+	@test -n "$(ASAP7_MODELS)" || { echo "ASAP7 cell models not found under $(FLOW_HOME)"; exit 1; }
+	@echo "== gate-test: Verilator, top-level test $(GATE_TEST) on the netlist"
+	verilator $(GATE_VERILATOR_FLAGS) --build-jobs 2 --top-module cay_acl_tb -Mdir $(GATE_DIR)/obj \
+	  -o Vcay_acl_tb -GSrcTrieEn=0 -GPortRangeEn=0 -GCountersEn=0 +incdir+rtl rtl/cay_acl_pkg.sv \
+	  $(ASAP7_MODELS) $(MACRO_MODELS) $(GATE_NETLIST) dv/gate/cay_acl_gate.sv -F dv/tb/cay_acl_tb.f \
+	  > $(GATE_DIR)/test_build.log 2>&1 || \
+	  { tail -30 $(GATE_DIR)/test_build.log; echo "gate-test build failed, log $(GATE_DIR)/test_build.log"; exit 1; }
+	$(GATE_DIR)/obj/Vcay_acl_tb +verilator+seed+1 +verilator+rand+reset+2 +TEST=$(GATE_TEST) \
+	  2>&1 | tee $(GATE_DIR)/test.log
+	@! grep -qE "%Error|%Fatal|Assertion failed|TEST FAILED" $(GATE_DIR)/test.log && \
+	  grep -q "TEST PASSED" $(GATE_DIR)/test.log || { echo "gate-test failed, log $(GATE_DIR)/test.log"; exit 1; }
+
 clean:
-	rm -rf $(BUILD)/elab $(BUILD)/test $(BUILD)/synth
+	rm -rf $(BUILD)/elab $(BUILD)/test $(BUILD)/synth $(BUILD)/pnr $(BUILD)/gate

@@ -40,3 +40,5 @@ export ADDER_MAP_FILE :=
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
+
+include $(CAY_ROOT)/syn/units.mk
