@@ -121,7 +121,7 @@ synth-unit:
 
 # Layout of each unit at the sizes of syn/units.mk, one unit at a time,
 # then the pass check of syn/check_pnr.py on all of them
-PNR_UNITS ?= cay_trie_stage cay_key_frontend cay_update_engine cay_reg_window cay_port_range
+PNR_UNITS ?= cay_trie_stage cay_tcam_bank cay_key_frontend cay_update_engine cay_reg_window cay_port_range
 PNR_CORES ?= 4
 PNR_DIR := $(BUILD)/pnr
 
@@ -147,10 +147,10 @@ pnr-%:
 # Gate level: the smallest build at reduced memory sizes, synthesized by
 # ORFS and simulated with the ASAP7 cell models (outside CI)
 GATE_DIR := $(BUILD)/gate
-GATE_PARAMS ?= SrcTrieEn 0 PortRangeEn 0 CountersEn 0 TrieWords 256 TrieResults 2048
+GATE_PARAMS ?= SrcTrieEn 0 PortRangeEn 0 CountersEn 0 TrieWords 256 TrieResults 2048 Banks 16 BankRules 2
 GATE_SYNTH := $(GATE_DIR)/synth/results/asap7/$(TOP)/base/1_2_yosys.v
 GATE_NETLIST := $(GATE_DIR)/cay_acl_netlist.v
-GATE_TEST ?= basic_classify
+GATE_TEST ?= first_keys
 ASAP7_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 GATE_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps -CFLAGS -O1

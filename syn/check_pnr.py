@@ -58,6 +58,44 @@ def parse_corners(path):
     return nets, unrouted, slacks
 
 
+def parse_paths(path):
+    """Return the violating paths of a path report, with their data path delay."""
+    found = []
+    corner = None
+    block = {}
+    start_time = None
+    for line in read(path).splitlines():
+        header = re.match(r"^corner (\S+) path_delay", line)
+        if header:
+            corner = header.group(1)
+            continue
+        for key in ("Startpoint", "Endpoint", "Path Group"):
+            if line.startswith(key + ": "):
+                block[key] = line.split(": ", 1)[1]
+        columns = line.split()
+        if "clock network delay" in line or "input external delay" in line:
+            start_time = None
+            continue
+        if start_time is None and block.get("Startpoint") and "data arrival" not in line:
+            numbers = []
+            for column in columns:
+                if not re.fullmatch(r"-?[\d.]+", column):
+                    break
+                numbers.append(float(column))
+            if len(numbers) >= 2:
+                start_time = numbers[-1]
+        arrival = re.match(r"^\s+(-?[\d.]+)\s+data arrival time$", line)
+        if arrival and start_time is not None and "data_path" not in block:
+            block["data_path"] = round(float(arrival.group(1)) - start_time, 1)
+        slack = re.match(r"^\s+(-?[\d.]+)\s+slack \((MET|VIOLATED)\)$", line)
+        if slack:
+            if slack.group(2) == "VIOLATED":
+                found.append(dict(block, corner=corner, slack=float(slack.group(1))))
+            block = {}
+            start_time = None
+    return found
+
+
 def expand_ports(netlist, top):
     """Return the input and output port bits of the top module."""
     text = read(netlist)
@@ -161,6 +199,13 @@ def check_unit(work):
                 failures.append(f"{len(missing)} {direction} ports without {bound} delay, "
                                 f"for example {sorted(missing)[0]}")
     figures["ports"] = len(ports["input"]) + len(ports["output"])
+
+    # Violating paths as cases for the RTL
+    if any("slack" in failure for failure in failures):
+        for case in parse_paths(reports / "cay_route_paths.rpt"):
+            failures.append(f"path {case.get('corner')} {case.get('Path Group')}: "
+                            f"from {case.get('Startpoint')} to {case.get('Endpoint')}, "
+                            f"slack {case['slack']} ps, data path {case.get('data_path')} ps")
     return figures, failures
 
 

@@ -7,6 +7,12 @@ ifeq ($(DESIGN_NAME),cay_trie_stage)
   export CORE_UTILIZATION = 35
 endif
 
+ifeq ($(DESIGN_NAME),cay_tcam_bank)
+  # Eight of the 128 rule entries, which are all alike
+  export VERILOG_TOP_PARAMS ?= Entries 8
+  export CORE_UTILIZATION = 50
+endif
+
 ifeq ($(DESIGN_NAME),cay_key_frontend)
   export CORE_UTILIZATION = 45
 endif

@@ -7,7 +7,9 @@ module cay_acl
     parameter bit          PortRangeEn = 1'b0,
     parameter bit          CountersEn  = 1'b0,
     parameter int unsigned TrieWords   = StageWords,
-    parameter int unsigned TrieResults = ResultEntries
+    parameter int unsigned TrieResults = ResultEntries,
+    parameter int unsigned Banks       = BankCount,
+    parameter int unsigned BankRules   = BankEntries
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
