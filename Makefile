@@ -35,7 +35,7 @@ help:
 	@echo "make coverage line, branch and cover point coverage of the top-level tests"
 	@echo "make model   protocol models (outside CI)"
 	@echo "make formal  SymbiYosys proofs of dv/formal"
-	@echo "make mutants one-line RTL faults of dv/mutants/mutants.tsv against their tests"
+	@echo "make mutants one-line RTL faults of dv/mutants/mutants.tsv against their tests or eqy"
 	@echo "make synth   ORFS synthesis on ASAP7 and timing at the slow corner"
 	@echo "make synth-unit UNIT=<module> [UNIT_PARAMS=...]  the same for one unit"
 
@@ -87,7 +87,7 @@ formal:
 	bash dv/formal/run_formal.sh
 
 mutants:
-	python3 dv/mutants/run.py $(MUTANT_UNITS)
+	python3 dv/mutants/run.py $(MUTANT_ARGS) $(MUTANT_UNITS)
 
 synth:
 	@test -f $(FLOW_HOME)/Makefile || { echo "ORFS not found in $(FLOW_HOME)"; exit 1; }

@@ -3,15 +3,16 @@
 
 import argparse
 import fnmatch
+import json
 import os
 import re
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import zlib
-from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -20,12 +21,23 @@ TB_DIR = ROOT / "dv" / "tb"
 MACRO_DIR = ROOT / "dv" / "macros"
 BUILD_DIR = ROOT / "build" / "test"
 LOG_DIR = BUILD_DIR / "logs"
+COVERAGE_DIR = BUILD_DIR / "coverage"
+RESULTS = BUILD_DIR / "results.json"
+DURATIONS = BUILD_DIR / "durations.json"
 
 RTL_LISTS = {
     "default": ROOT / "rtl" / "cay_acl.f",
     "min": ROOT / "rtl" / "cay_acl_min.f",
     "macros": ROOT / "rtl" / "cay_acl.f",
 }
+
+# The top-level testbench is built once per build with line and cover point
+# counters, so that its tests also give the coverage figures
+COVERAGE_TOPS = {"cay_acl_tb"}
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
+# Testbenches whose C++ takes minutes, started first and given more cores
+HEAVY_TOPS = {"cay_acl_tb"}
 
 DEFAULT_TIMEOUT = 300
 BUILD_TIMEOUT = 3600
@@ -39,10 +51,11 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique",
     "--x-initial", "unique",
     "--timescale", "1ns/1ps",
-    # gcc -O2 takes up to half an hour on the testbench classes, and -O1 runs
-    # the tests about as fast
-    "-CFLAGS", "-O1",
 ]
+
+# gcc -O2 takes up to half an hour on the testbench classes, and -O1 runs the
+# tests about as fast
+DEFAULT_OPT = 1
 
 
 class Test:
@@ -122,6 +135,13 @@ def build_dir(build, top):
     return BUILD_DIR / build / top
 
 
+def relative(path):
+    try:
+        return Path(path).resolve().relative_to(ROOT)
+    except ValueError:
+        return Path(path)
+
+
 def run_logged(command, log_path, timeout, cwd=ROOT):
     # Run in a new process group so that a time-out can stop every child
     with open(log_path, "w") as log:
@@ -144,7 +164,22 @@ def run_logged(command, log_path, timeout, cwd=ROOT):
             return None, True
 
 
-def build(build_name, top, jobs):
+def build_command(build_name, top, jobs, opt, coverage):
+    # Give paths relative to the tree, so that a copy of the tree generates
+    # the same C++
+    out = relative(build_dir(build_name, top))
+    command = ["verilator", *VERILATOR_FLAGS, "-CFLAGS", f"-O{opt}", "--build-jobs", str(jobs),
+               "--top-module", top, "-Mdir", out, "-o", f"V{top}",
+               "-F", relative(RTL_LISTS[build_name])]
+    if coverage and top in COVERAGE_TOPS:
+        command += COVERAGE_FLAGS
+    if build_name == "macros":
+        command += ["+define+CAY_USE_MACROS", *[relative(p) for p in sorted(MACRO_DIR.glob("*.sv"))]]
+    command += ["-F", relative(TB_DIR / f"{top}.f")]
+    return command
+
+
+def build(build_name, top, jobs, opt, coverage):
     out = build_dir(build_name, top)
     out.mkdir(parents=True, exist_ok=True)
     log_path = out / "build.log"
@@ -155,12 +190,7 @@ def build(build_name, top, jobs):
             log_path.write_text(f"missing file list {needed}\n")
             return False, log_path, 0.0
 
-    command = ["verilator", *VERILATOR_FLAGS, "--build-jobs", str(jobs),
-               "--top-module", top, "-Mdir", out, "-o", f"V{top}", "-F", rtl_list]
-    if build_name == "macros":
-        command += ["+define+CAY_USE_MACROS", *sorted(MACRO_DIR.glob("*.sv"))]
-    command += ["-F", tb_list]
-
+    command = build_command(build_name, top, jobs, opt, coverage)
     start = time.monotonic()
     code, timed_out = run_logged(command, log_path, BUILD_TIMEOUT)
     ok = (code == 0) and not timed_out and (out / f"V{top}").is_file()
@@ -181,14 +211,87 @@ def judge(code, timed_out, log_path):
     return None
 
 
-def run_test(test, timeout_override):
+def coverage_file(test):
+    return COVERAGE_DIR / f"{test.name}.dat"
+
+
+def run_test(test, timeout_override, coverage):
     binary = build_dir(test.build, test.top) / f"V{test.top}"
     log_path = LOG_DIR / f"{test.name}.log"
     command = [binary, f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2", *test.plusargs]
+    if coverage and test.top in COVERAGE_TOPS:
+        data = coverage_file(test)
+        data.unlink(missing_ok=True)
+        command.append(f"+verilator+coverage+file+{data}")
     timeout = timeout_override or test.timeout
     start = time.monotonic()
     code, timed_out = run_logged(command, log_path, timeout)
     return judge(code, timed_out, log_path), log_path, time.monotonic() - start
+
+
+class Scheduler:
+    """Run builds and tests on a fixed number of cores, longest first.
+
+    A build holds several cores while its C++ compiles, a test holds one. A
+    test becomes ready when its testbench is built. Among the ready tasks the
+    longest expected one starts first, and a shorter one fills cores that the
+    longest cannot use yet.
+    """
+
+    def __init__(self, cores):
+        self.cores = cores
+        self.free = cores
+        self.ready = []
+        self.running = 0
+        self.lock = threading.Condition()
+
+    def add(self, cost, cores, work, done):
+        with self.lock:
+            self.ready.append((cost, min(cores, self.cores), work, done))
+            self.lock.notify_all()
+
+    def _finish(self, cores, done, result):
+        done(result)
+        with self.lock:
+            self.free += cores
+            self.running -= 1
+            self.lock.notify_all()
+
+    def _start(self, entry):
+        _, cores, work, done = entry
+        self.free -= cores
+        self.running += 1
+        thread = threading.Thread(target=self._work, args=(cores, work, done), daemon=True)
+        thread.start()
+
+    def _work(self, cores, work, done):
+        try:
+            result = work()
+        except OSError as error:
+            result = (None, error)
+        self._finish(cores, done, result)
+
+    def run(self):
+        with self.lock:
+            while self.ready or self.running:
+                self.ready.sort(key=lambda entry: -entry[0])
+                started = True
+                while started:
+                    started = False
+                    for entry in self.ready:
+                        if entry[1] <= self.free:
+                            self.ready.remove(entry)
+                            self._start(entry)
+                            started = True
+                            break
+                self.lock.wait()
+
+
+def load_durations():
+    try:
+        return json.loads(DURATIONS.read_text())
+    except (OSError, ValueError):
+        return {}
 
 
 def main():
@@ -197,14 +300,20 @@ def main():
                         help="run only tests whose name contains one of these (globs allowed)")
     parser.add_argument("--list", action="store_true", help="print the selected tests and stop")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
-                        help="parallel jobs (default: all cores)")
+                        help="cores to use (default: all)")
     parser.add_argument("--seed", type=int, help="seed for every selected test")
     parser.add_argument("--timeout", type=int, help="wall-clock limit per test in seconds")
     parser.add_argument("--test-list", type=Path, default=TEST_LIST,
                         help="test list (default: dv/tests/list.txt)")
     parser.add_argument("--rtl-list", type=Path,
                         help="RTL file list for the default and macros builds")
+    parser.add_argument("--opt", type=int, default=DEFAULT_OPT, choices=range(4),
+                        help=f"C++ optimization level (default: {DEFAULT_OPT})")
+    parser.add_argument("--no-coverage", action="store_true",
+                        help="build the top-level testbench without coverage counters")
     args = parser.parse_args()
+    started = time.monotonic()
+    coverage = not args.no_coverage
 
     if args.rtl_list:
         RTL_LISTS["default"] = RTL_LISTS["macros"] = args.rtl_list.resolve()
@@ -229,48 +338,96 @@ def main():
         say("error: no test selected")
         say("0 passed, 0 failed")
         return 1
-    jobs = max(1, args.jobs)
+    cores = max(1, args.jobs)
     LOG_DIR.mkdir(parents=True, exist_ok=True)
+    COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
 
-    # Build each testbench once per build
+    # Expect each test to take its last recorded time, or its time limit
+    durations = load_durations()
+
+    def expected(test):
+        return durations.get(test.name, float(test.timeout))
+
     pairs = sorted({(test.build, test.top) for test in tests})
-    parallel = min(len(pairs), jobs)
-    build_jobs = max(1, jobs // parallel)
-    say(f"building {len(pairs)} testbench(es), {parallel} at a time")
-    built = {}
-    with ThreadPoolExecutor(max_workers=parallel) as pool:
-        futures = {pair: pool.submit(build, pair[0], pair[1], build_jobs) for pair in pairs}
-        for pair in pairs:
-            ok, log_path, seconds = futures[pair].result()
-            built[pair] = (ok, log_path)
-            state = "built" if ok else "BUILD FAILED"
-            say(f"  {state} {pair[0]}/{pair[1]} in {seconds:.0f} s"
-                + ("" if ok else f", log {log_path.relative_to(ROOT)}"))
+    by_pair = {pair: [t for t in tests if (t.build, t.top) == pair] for pair in pairs}
+    heavy = [pair for pair in pairs if pair[1] in HEAVY_TOPS]
+    say(f"building {len(pairs)} testbench(es) and running {len(tests)} test(s) on {cores} core(s)")
 
-    # Run the tests
-    say(f"running {len(tests)} test(s) on {jobs} job(s)")
+    scheduler = Scheduler(cores)
     results = {}
-    runnable = [t for t in tests if built[(t.build, t.top)][0]]
-    for test in tests:
-        if not built[(test.build, test.top)][0]:
-            results[test.name] = ("build failed", built[(test.build, test.top)][1], 0.0)
-    done = 0
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_test, test, args.timeout): test for test in runnable}
-        for future in as_completed(futures):
-            test = futures[future]
-            reason, log_path, seconds = future.result()
+    built = {}
+    runnable = sum(1 for _ in tests)
+    counter = {"done": 0}
+    print_lock = threading.Lock()
+
+    def test_done(test):
+        def done(result):
+            if result[0] is None and isinstance(result[1], OSError):
+                result = (f"could not run: {result[1]}", LOG_DIR / f"{test.name}.log", 0.0)
+            reason, log_path, seconds = result
             results[test.name] = (reason, log_path, seconds)
-            done += 1
-            if reason is None:
-                note = " (listed as known-fail)" if test.known_fail else ""
-                say(f"  [{done}/{len(runnable)}] PASS {test.name} in {seconds:.1f} s{note}")
-            else:
-                label = "KNOWN-FAIL" if test.known_fail else "FAIL"
-                say(f"  [{done}/{len(runnable)}] {label} {test.name}: {reason}, "
-                    f"log {log_path.relative_to(ROOT)}")
+            with print_lock:
+                counter["done"] += 1
+                where = f"[{counter['done']}/{runnable}]"
+                if reason is None:
+                    note = " (listed as known-fail)" if test.known_fail else ""
+                    say(f"  {where} PASS {test.name} in {seconds:.1f} s{note}")
+                else:
+                    label = "KNOWN-FAIL" if test.known_fail else "FAIL"
+                    say(f"  {where} {label} {test.name}: {reason}, log {relative(log_path)}")
+        return done
+
+    def build_done(pair):
+        def done(result):
+            if result[0] is None:
+                result = (False, build_dir(*pair) / "build.log", 0.0)
+            ok, log_path, seconds = result
+            built[pair] = (ok, log_path, seconds)
+            with print_lock:
+                state = "built" if ok else "BUILD FAILED"
+                say(f"  {state} {pair[0]}/{pair[1]} in {seconds:.0f} s"
+                    + ("" if ok else f", log {relative(log_path)}"))
+            for test in by_pair[pair]:
+                if ok:
+                    scheduler.add(expected(test), 1,
+                                  lambda test=test: run_test(test, args.timeout, coverage),
+                                  test_done(test))
+                else:
+                    results[test.name] = ("build failed", log_path, 0.0)
+                    with print_lock:
+                        counter["done"] += 1
+                        say(f"  [{counter['done']}/{runnable}] FAIL {test.name}: build failed")
+        return done
+
+    # Start the heavy testbenches first with half the cores each, and the
+    # others with two, ordered by the time their tests are expected to take
+    for pair in pairs:
+        tests_time = sum(expected(t) for t in by_pair[pair])
+        if pair in heavy:
+            share = max(2, cores // max(1, len(heavy)))
+            cost = 1e9 + tests_time
+        else:
+            share = min(2, cores)
+            cost = 1e6 + tests_time
+        scheduler.add(cost, share,
+                      lambda pair=pair, share=share: build(*pair, share, args.opt, coverage),
+                      build_done(pair))
+    scheduler.run()
+
+    # Record the times for the next run and the verdicts for the coverage run
+    durations.update({name: round(seconds, 1) for name, (reason, _, seconds) in results.items()
+                      if reason is None})
+    DURATIONS.write_text(json.dumps(durations, indent=1, sort_keys=True) + "\n")
+    try:
+        verdicts = json.loads(RESULTS.read_text())
+    except (OSError, ValueError):
+        verdicts = {}
+    verdicts.update({name: reason for name, (reason, _, _) in results.items()})
+    RESULTS.write_text(json.dumps(verdicts, indent=1, sort_keys=True) + "\n")
 
     # Summarize
+    say("build times: " + ", ".join(f"{b}/{t} {built[(b, t)][2]:.0f} s" for b, t in pairs))
+    say(f"finished in {time.monotonic() - started:.0f} s")
     passed = [t for t in tests if results[t.name][0] is None]
     failed = [t for t in tests if results[t.name][0] is not None]
     unexpected = [t for t in failed if not t.known_fail]
@@ -279,12 +436,12 @@ def main():
         say("failed:")
         for test in unexpected:
             reason, log_path, _ = results[test.name]
-            say(f"  {test.name} ({reason}) log {log_path.relative_to(ROOT)}")
+            say(f"  {test.name} ({reason}) log {relative(log_path)}")
     if known:
         say("known failures:")
         for test in known:
             reason, log_path, _ = results[test.name]
-            say(f"  {test.name} ({reason}) log {log_path.relative_to(ROOT)}")
+            say(f"  {test.name} ({reason}) log {relative(log_path)}")
     say(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if (unexpected or errors) else 0
 

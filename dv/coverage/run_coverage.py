@@ -3,13 +3,14 @@
 
 import argparse
 import fnmatch
+import json
+import os
 import re
 import shutil
 import subprocess
 import sys
 import time
 from collections import defaultdict
-from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 sys.dont_write_bytecode = True
@@ -20,45 +21,26 @@ ROOT = run_tests.ROOT
 WORK = ROOT / "build" / "coverage"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 TARGET = 90.0
-
-TOP_TESTS = ["reg_access", "first_keys", "cmd_errors", "basic_classify", "throughput",
-             "flip_traffic", "flip_stall", "flip_behind_write", "corners", "slot_adjacent",
-             "counters", "reset_traffic"]
-TOP_RUNS = [f"acl_{name}{suffix}" for suffix in ("", "_min") for name in TOP_TESTS]
-UNIT_RUNS = ["wrappers", "frontend_unit", "trie_unit", "engine_unit", "engine_unit_min",
-             "match_unit", "match_unit_min", "formal_sim"]
+TOP = "cay_acl_tb"
 
 say = run_tests.say
 
 
-def build(build_name, top, jobs):
-    out = WORK / build_name / top
-    out.mkdir(parents=True, exist_ok=True)
-    log_path = out / "build.log"
-    command = ["verilator", *run_tests.VERILATOR_FLAGS, "--coverage-line", "--coverage-user",
-               "--build-jobs", str(jobs), "--top-module", top, "-Mdir", out, "-o", f"V{top}",
-               "-F", run_tests.RTL_LISTS[build_name], "-F", run_tests.TB_DIR / f"{top}.f"]
-    start = time.monotonic()
-    code, timed_out = run_tests.run_logged(command, log_path, run_tests.BUILD_TIMEOUT)
-    ok = code == 0 and not timed_out and (out / f"V{top}").is_file()
-    return ok, log_path, time.monotonic() - start
+# Run the top-level tests, which write their data as they pass
+def run_tests_for(tests, jobs):
+    command = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--jobs", str(jobs),
+               *[f"[{test.name[0]}]{test.name[1:]}" for test in tests]]
+    say("$ " + " ".join(command[1:]))
+    process = subprocess.run(command, cwd=ROOT, stdin=subprocess.DEVNULL)
+    return process.returncode
 
 
-def run_test(test):
-    binary = WORK / test.build / test.top / f"V{test.top}"
-    log_path = WORK / "logs" / f"{test.name}.log"
-    data = WORK / "data" / f"{test.name}.dat"
-    data.unlink(missing_ok=True)
-    command = [binary, f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2",
-               f"+verilator+coverage+file+{data}", *test.plusargs]
-    start = time.monotonic()
-
-    # Allow for the instrumentation, which slows every test down
-    code, timed_out = run_tests.run_logged(command, log_path, 2 * test.timeout)
-    reason = run_tests.judge(code, timed_out, log_path)
-    if reason is None and not data.is_file():
-        reason = "no coverage data written"
-    return reason, data, time.monotonic() - start
+# Take each test's verdict from the last test run
+def read_results():
+    try:
+        return json.loads(run_tests.RESULTS.read_text())
+    except (OSError, ValueError):
+        return {}
 
 
 def parse_point(text):
@@ -149,21 +131,20 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser(description="Measure line, branch and cover point coverage.")
-    parser.add_argument("--jobs", type=int, default=4, help="parallel jobs (default: 4)")
-    parser.add_argument("--units", action="store_true", help="add the cheap unit tests")
-    parser.add_argument("--no-build", action="store_true", help="reuse the existing builds")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="cores for the test run (default: all)")
+    parser.add_argument("--reuse", action="store_true",
+                        help="take the data of the last test run instead of running the tests")
     args = parser.parse_args()
     started = time.monotonic()
     problems = []
 
-    # Select the tests
+    # Select every top-level test of the list
     tests, errors = run_tests.parse_list(run_tests.TEST_LIST)
     problems += errors
-    wanted = TOP_RUNS + (UNIT_RUNS if args.units else [])
-    by_name = {test.name: test for test in tests}
-    problems += [f"test {name} not in {run_tests.TEST_LIST.name}" for name in wanted
-                 if name not in by_name]
-    tests = [by_name[name] for name in wanted if name in by_name]
+    tests = [test for test in tests if test.top == TOP]
+    if not tests:
+        problems.append(f"no {TOP} test in {run_tests.TEST_LIST.name}")
     for tool in ("verilator", "verilator_coverage"):
         if shutil.which(tool) is None:
             problems.append(f"{tool} not found")
@@ -173,41 +154,34 @@ def main():
         say(f"0 passed, {len(problems)} failed")
         return 1
 
-    # Build each testbench with coverage
-    pairs = sorted({(test.build, test.top) for test in tests})
-    built = {pair: (WORK / pair[0] / pair[1] / f"V{pair[1]}").is_file() for pair in pairs}
-    if not args.no_build:
-        parallel = min(len(pairs), args.jobs)
-        say(f"building {len(pairs)} testbench(es) with coverage, {parallel} at a time")
-        with ThreadPoolExecutor(max_workers=parallel) as pool:
-            futures = {pool.submit(build, *pair, max(1, args.jobs // parallel)): pair
-                       for pair in pairs}
-            for future in as_completed(futures):
-                ok, log_path, seconds = future.result()
-                built[futures[future]] = ok
-                say(f"  {'built' if ok else 'BUILD FAILED'} {'/'.join(futures[future])} "
-                    f"in {seconds:.0f} s" + ("" if ok else f", log {log_path}"))
-    problems += [f"build {'/'.join(pair)} failed" for pair in pairs if not built[pair]]
+    # Run the tests unless the last test run already did
+    if args.reuse:
+        say(f"reusing the data of the last test run in {run_tests.COVERAGE_DIR.relative_to(ROOT)}")
+    else:
+        say(f"running {len(tests)} {TOP} test(s) with coverage on {args.jobs} job(s)")
+        run_tests_for(tests, args.jobs)
 
-    # Run the tests, each into its own data file
-    (WORK / "logs").mkdir(parents=True, exist_ok=True)
-    (WORK / "data").mkdir(parents=True, exist_ok=True)
-    runnable = [test for test in tests if built[(test.build, test.top)]]
-    say(f"running {len(runnable)} test(s) on {args.jobs} job(s)")
+    # Collect the data of every test that passed
+    verdicts = read_results()
     data_files = []
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_test, test): test for test in runnable}
-        for done, future in enumerate(as_completed(futures), start=1):
-            test = futures[future]
-            reason, data, seconds = future.result()
-            if reason is None:
-                data_files.append(data)
-                say(f"  [{done}/{len(runnable)}] PASS {test.name} in {seconds:.1f} s")
-            else:
-                problems.append(f"test {test.name}: {reason}")
-                say(f"  [{done}/{len(runnable)}] FAIL {test.name}: {reason}")
+    for test in tests:
+        data = run_tests.coverage_file(test)
+        binary = run_tests.build_dir(test.build, test.top) / f"V{test.top}"
+        if test.name not in verdicts:
+            problems.append(f"test {test.name} has no result from the last test run")
+        elif verdicts[test.name] is not None:
+            if not test.known_fail:
+                problems.append(f"test {test.name} failed: {verdicts[test.name]}")
+            say(f"  {test.name}: failed, its data is left out")
+        elif not data.is_file():
+            problems.append(f"test {test.name} wrote no coverage data")
+        elif binary.is_file() and data.stat().st_mtime < binary.stat().st_mtime:
+            problems.append(f"coverage data of {test.name} is older than its testbench")
+        else:
+            data_files.append(data)
 
     # Merge and annotate
+    WORK.mkdir(parents=True, exist_ok=True)
     merged = WORK / "merged.dat"
     annotated = WORK / "annotated"
     shutil.rmtree(annotated, ignore_errors=True)

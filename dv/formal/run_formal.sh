@@ -7,6 +7,7 @@ root="$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)"
 proofs="$root/dv/formal"
 work="$root/build/formal"
 limit="${FORMAL_TIMEOUT:-1800}"
+jobs="${FORMAL_JOBS:-$(nproc)}"
 
 if ! command -v sby > /dev/null; then
   echo "sby not found"
@@ -15,18 +16,18 @@ if ! command -v sby > /dev/null; then
 fi
 
 mkdir -p "$work"
-passed=0
-failed=0
 
-# Run each proof from its own folder, because sby resolves [files] from the working directory
-cd "$proofs"
-for sby_file in *.sby; do
-  name="${sby_file%.sby}"
-  echo "running $name"
+# Run one proof from its own folder, because sby resolves [files] from the
+# working directory, and leave its verdict in a file
+run_proof() {
+  local sby_file=$1
+  local name="${sby_file%.sby}"
+  local start code seconds verdict
   start=$(date +%s)
-  timeout "$limit" sby -f -d "$work/$name" "$sby_file" > "$work/$name.log" 2>&1
+  echo "running $name"
+  (cd "$proofs" && timeout "$limit" sby -f -d "$work/$name" "$sby_file" > "$work/$name.log" 2>&1)
   code=$?
-  seconds=$(( $(date +%s) - start ))
+  seconds=$(($(date +%s) - start))
 
   # Take the verdict from the status file, so that an undecided or crashed run is a failure
   verdict="ERROR"
@@ -35,13 +36,32 @@ for sby_file in *.sby; do
   elif [ -f "$work/$name/status" ]; then
     verdict="$(awk '{print $1; exit}' "$work/$name/status")"
   fi
+  if [ "$code" -ne 0 ] && [ "$verdict" = "PASS" ]; then
+    verdict="ERROR"
+  fi
+  printf '%s %s %s\n' "$name" "$verdict" "$seconds" > "$work/$name.verdict"
+  printf '%-20s %-8s %5d s\n' "$name" "$verdict" "$seconds"
+}
+export -f run_proof
+export proofs work limit
 
-  if [ "$code" -eq 0 ] && [ "$verdict" = "PASS" ]; then
+# Run the proofs side by side
+cd "$proofs"
+sby_files=(*.sby)
+rm -f "$work"/*.verdict
+printf '%s\n' "${sby_files[@]}" | xargs -P "$jobs" -I{} bash -c 'run_proof "$1"' _ {}
+
+# Count the verdicts, a missing one being a failure
+passed=0
+failed=0
+for sby_file in "${sby_files[@]}"; do
+  name="${sby_file%.sby}"
+  verdict="$(awk '{print $2}' "$work/$name.verdict" 2> /dev/null)"
+  if [ "$verdict" = "PASS" ]; then
     passed=$((passed + 1))
-    printf '%-20s PASS     %5d s\n' "$name" "$seconds"
   else
     failed=$((failed + 1))
-    printf '%-20s %-8s %5d s  log build/formal/%s.log\n' "$name" "$verdict" "$seconds" "$name"
+    echo "$name: ${verdict:-no verdict}, log build/formal/$name.log"
   fi
 done
 
