@@ -44,7 +44,9 @@ BUILD_TIMEOUT = 3600
 FAIL_PATTERNS = ("%Error", "%Fatal", "Assertion failed", "TEST FAILED")
 
 VERILATOR_FLAGS = [
-    "--binary",
+    "--cc",
+    "--exe",
+    "--main",
     "--assert",
     "--timing",
     "-Wno-fatal",
@@ -53,9 +55,14 @@ VERILATOR_FLAGS = [
     "--timescale", "1ns/1ps",
 ]
 
-# gcc -O2 takes up to half an hour on the testbench classes, and -O1 runs the
-# tests about as fast
+# Compile the model at -O1, because -O2 takes far longer on the testbench
+# classes and runs the tests about as fast. Code that runs once (the __Slow
+# files) stays at -O0. So does a file holding a coroutine of more than
+# LONG_FUNCTION lines, in practice the top-level test sequences, which
+# Verilator inlines into one coroutine that gcc takes many minutes to optimize
+# and that spends its time waiting for clocks.
 DEFAULT_OPT = 1
+LONG_FUNCTION = 20000
 
 
 class Test:
@@ -142,9 +149,9 @@ def relative(path):
         return Path(path)
 
 
-def run_logged(command, log_path, timeout, cwd=ROOT):
+def run_logged(command, log_path, timeout, cwd=ROOT, append=False):
     # Run in a new process group so that a time-out can stop every child
-    with open(log_path, "w") as log:
+    with open(log_path, "a" if append else "w") as log:
         log.write("$ " + " ".join(str(c) for c in command) + "\n\n")
         log.flush()
         process = subprocess.Popen(
@@ -168,8 +175,7 @@ def build_command(build_name, top, jobs, opt, coverage):
     # Give paths relative to the tree, so that a copy of the tree generates
     # the same C++
     out = relative(build_dir(build_name, top))
-    command = ["verilator", *VERILATOR_FLAGS, "-CFLAGS", f"-O{opt}", "--build-jobs", str(jobs),
-               "--top-module", top, "-Mdir", out, "-o", f"V{top}",
+    command = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "-Mdir", out, "-o", f"V{top}",
                "-F", relative(RTL_LISTS[build_name])]
     if coverage and top in COVERAGE_TOPS:
         command += COVERAGE_FLAGS
@@ -190,11 +196,39 @@ def build(build_name, top, jobs, opt, coverage):
             log_path.write_text(f"missing file list {needed}\n")
             return False, log_path, 0.0
 
+    # Verilate, then compile
     command = build_command(build_name, top, jobs, opt, coverage)
     start = time.monotonic()
     code, timed_out = run_logged(command, log_path, BUILD_TIMEOUT)
+    if code != 0 or timed_out:
+        return False, log_path, time.monotonic() - start
+    command = ["make", "-C", out, "-f", f"V{top}.mk", "-j", str(jobs), f"OPT_FAST=-O{opt}"]
+    for name in long_function_files(out):
+        command += ["--eval", f"{name[:-4]}.o: OPT_FAST = -O0"]
+    left = max(1, BUILD_TIMEOUT - int(time.monotonic() - start))
+    code, timed_out = run_logged(command, log_path, left, append=True)
     ok = (code == 0) and not timed_out and (out / f"V{top}").is_file()
     return ok, log_path, time.monotonic() - start
+
+
+# List the generated files that hold a coroutine longer than LONG_FUNCTION lines
+def long_function_files(out):
+    names = []
+    start = re.compile(r"^\S.*\) \{$")
+    for path in sorted(out.glob("*.cpp")):
+        if path.name.endswith("__Slow.cpp"):
+            continue
+        length = None
+        with open(path, errors="replace") as source:
+            for text in source:
+                if start.match(text):
+                    length = 0 if text.startswith("VlCoroutine ") else None
+                if length is not None:
+                    length += 1
+                    if length > LONG_FUNCTION:
+                        names.append(path.name)
+                        break
+    return names
 
 
 def judge(code, timed_out, log_path):

@@ -186,8 +186,10 @@ def main():
     annotated = WORK / "annotated"
     shutil.rmtree(annotated, ignore_errors=True)
     say(f"merging {len(data_files)} data file(s) into {merged.relative_to(ROOT)}")
-    for command in (["verilator_coverage", "--write", merged, *sorted(data_files)],
-                    ["verilator_coverage", "--annotate", annotated, merged]):
+    merged.unlink(missing_ok=True)
+    commands = [["verilator_coverage", "--write", merged, *sorted(data_files)],
+                ["verilator_coverage", "--annotate", annotated, merged]]
+    for command in commands if data_files else []:
         result = subprocess.run([str(c) for c in command], cwd=ROOT, capture_output=True, text=True)
         if result.returncode != 0:
             problems.append(f"{command[1]} failed: {result.stderr.strip()[-300:]}")
