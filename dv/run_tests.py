@@ -204,7 +204,7 @@ def build(build_name, top, jobs, opt, coverage):
         return False, log_path, time.monotonic() - start
     command = ["make", "-C", out, "-f", f"V{top}.mk", "-j", str(jobs), f"OPT_FAST=-O{opt}"]
     for name in long_function_files(out):
-        command += ["--eval", f"{name[:-4]}.o: OPT_FAST = -O0"]
+        command += ["--eval", f"{name[:-4]}.o: override OPT_FAST = -O0"]
     left = max(1, BUILD_TIMEOUT - int(time.monotonic() - start))
     code, timed_out = run_logged(command, log_path, left, append=True)
     ok = (code == 0) and not timed_out and (out / f"V{top}").is_file()
