@@ -203,8 +203,12 @@ def build(build_name, top, jobs, opt, coverage):
     if code != 0 or timed_out:
         return False, log_path, time.monotonic() - start
     command = ["make", "-C", out, "-f", f"V{top}.mk", "-j", str(jobs), f"OPT_FAST=-O{opt}"]
+    # The precompiled header is built at the other level, so gcc refuses it
+    # for these files, and they read the plain header instead
     for name in long_function_files(out):
-        command += ["--eval", f"{name[:-4]}.o: override OPT_FAST = -O0"]
+        target = f"{name[:-4]}.o"
+        command += ["--eval", f"{target}: override OPT_FAST = -O0",
+                    "--eval", f"{target}: override VK_PCH_I_FAST = -include V{top}__pch.h"]
     left = max(1, BUILD_TIMEOUT - int(time.monotonic() - start))
     code, timed_out = run_logged(command, log_path, left, append=True)
     ok = (code == 0) and not timed_out and (out / f"V{top}").is_file()
