@@ -36,8 +36,10 @@ RTL_LISTS = {
 COVERAGE_TOPS = {"cay_acl_tb"}
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
-# Testbenches whose C++ takes minutes, started first and given more cores
+# Testbenches whose C++ takes minutes, started first and given more cores,
+# and the time expected for any other build
 HEAVY_TOPS = {"cay_acl_tb"}
+UNIT_BUILD_TIME = 120
 
 DEFAULT_TIMEOUT = 300
 BUILD_TIMEOUT = 3600
@@ -437,16 +439,17 @@ def main():
                         say(f"  [{counter['done']}/{runnable}] FAIL {test.name}: build failed")
         return done
 
-    # Start the heavy testbenches first with half the cores each, and the
-    # others with two, ordered by the time their tests are expected to take
+    # Start the heavy testbenches first with half the cores each. Rank every
+    # other build by its own time plus its longest test, so that the long
+    # top-level tests start before the unit testbenches are built.
     for pair in pairs:
-        tests_time = sum(expected(t) for t in by_pair[pair])
+        longest = max(expected(t) for t in by_pair[pair])
         if pair in heavy:
             share = max(2, cores // max(1, len(heavy)))
-            cost = 1e9 + tests_time
+            cost = 1e9 + longest
         else:
             share = min(2, cores)
-            cost = 1e6 + tests_time
+            cost = UNIT_BUILD_TIME + longest
         scheduler.add(cost, share,
                       lambda pair=pair, share=share: build(*pair, share, args.opt, coverage),
                       build_done(pair))
