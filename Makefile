@@ -36,7 +36,7 @@ help:
 	@echo "make coverage line, branch and cover point coverage of the top-level tests"
 	@echo "make model   protocol models (outside CI)"
 	@echo "make formal  SymbiYosys proofs of dv/formal"
-	@echo "make mutants one-line RTL faults of dv/mutants/mutants.tsv against their tests"
+	@echo "make mutants one-line RTL faults of dv/mutants/mutants.tsv against their tests or eqy"
 	@echo "make synth   ORFS synthesis on ASAP7 and timing at the slow corner"
 	@echo "make synth-unit UNIT=<module> [UNIT_PARAMS=...]  the same for one unit"
 	@echo "make pnr [PNR_UNITS=...]  ORFS layout of each unit at reduced size and its pass check"
@@ -91,7 +91,7 @@ formal:
 	bash dv/formal/run_formal.sh
 
 mutants:
-	python3 dv/mutants/run.py $(MUTANT_UNITS)
+	python3 dv/mutants/run.py $(MUTANT_ARGS) $(MUTANT_UNITS)
 
 # OpenSTA on one netlist: $(1) top, $(2) netlist, $(3) log, then extra variables
 STA = TMPDIR=/tmp CAY_TOP=$(1) CAY_NETLIST=$(2) CAY_DETAIL=$(basename $(3)).rpt $(4) \
