@@ -904,6 +904,7 @@
       "reg_access": test_reg_access();
       "first_keys": test_first_keys();
       "cmd_errors": test_cmd_errors();
+      "axi_backpressure", "axi_readback_meet", "axi_fifo_full_pop": run_axi_test(name);
       "basic_classify": test_basic_classify();
       "throughput": test_throughput();
       "banks": test_banks();
