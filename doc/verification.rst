@@ -48,7 +48,8 @@ Models
    * - Key source, result sink, AXI master, scoreboard
      - ``dv/tb/cay_acl_tb*.sv*``
      - Flows drawn from the rule set with random gaps, random and long sink
-       stalls, AXI4-Lite with FIFO_FREE flow control, and the checks below
+       stalls, AXI4-Lite with FIFO_FREE flow control and optional
+       backpressure, and the checks below
 
 The scoreboard checks that every result equals the reference model's answer in
 that result's epoch, that results leave in key order with none lost or
@@ -56,6 +57,40 @@ duplicated (by tag), that a key's epoch is the old one when it was accepted
 before the FLIP was pushed and the new one once ENGINE shows the new epoch and
 never goes back, and that the latency is exactly 44 cycles whenever the result
 queue is empty.
+
+The AXI master checks the window's side of the protocol on every channel.
+A response must stay valid and stable until it is taken, AW and W must be
+taken together, one cycle before BVALID, and never while a write response
+waits. AR must be taken one cycle before RVALID, and never while read data
+waits. Every response must answer exactly one request, in order. A write
+offered on both channels with no response waiting must be taken at once. The
+master also checks that its own requests stay valid and stable until taken.
+
+By default the master offers AW and W together and keeps BREADY and RREADY
+high. These plusargs change that:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Effect
+   * - ``+AXI_SKEW=P``
+     - 0
+     - Percent of writes whose AW and W are offered apart: AW first, W
+       first, or both after a common gap
+   * - ``+AXI_GAP_MAX=N``
+     - 4
+     - Longest gap in cycles between AW and W
+   * - ``+AXI_BREADY_LOW=P``
+     - 0
+     - Percent chance per cycle that BREADY drops for a stretch
+   * - ``+AXI_RREADY_LOW=P``
+     - 0
+     - The same for RREADY
+   * - ``+AXI_STALL_MAX=N``
+     - 8
+     - A stretch lasts 1 to N + 1 cycles and is followed by a ready cycle
 
 Test plan
 ---------
@@ -135,6 +170,19 @@ behaviour.
        index is reused
    * - ``acl_reset_traffic``
      - Reset in mid-traffic, mid-update and mid-drain, then normal operation
+   * - ``acl_axi_backpressure``
+     - ``acl_reg_access`` and ``acl_cmd_errors`` with AW and W skewed and
+       BREADY and RREADY dropped at random, responses held while further
+       writes and reads wait, and a classification with one update
+   * - ``acl_axi_readback_meet``
+     - A READ pushed at every offset around the capture of the READ ahead
+       of it, read-back valid sampled in the push cycle and after it, and
+       exactly one offset where both meet and the bit ends clear
+   * - ``acl_axi_fifo_full_pop``
+     - A FLIP held in its drain with the FIFO full behind it, and a WRITE
+       beside a FIFO_FREE read at every offset around the first pop once
+       the sink resumes. The answer, STATUS and the written entry must agree
+       with the FIFO_FREE value of that cycle
 
 Cover points
 ------------
