@@ -260,11 +260,18 @@ module cay_host_tb;
                                               cay_prefix_t set[$], bit zero,
                                               cay_label_encoder enc, int unsigned per_prefix,
                                               string what);
+    return check_probes(model, dir, e, set, set, zero, enc, per_prefix, what);
+  endfunction
+
+  function automatic int unsigned check_probes(cay_image_model model, int dir, bit e,
+                                               cay_prefix_t set[$], cay_prefix_t probes[$],
+                                               bit zero, cay_label_encoder enc,
+                                               int unsigned per_prefix, string what);
     lpm_table matcher = new(set, zero);
     int unsigned bad = 0;
-    foreach (set[i]) begin
+    foreach (probes[i]) begin
       for (int k = 0; k < int'(per_prefix); k++) begin
-        logic [127:0] a = probe_addr(set[i], k % 4);
+        logic [127:0] a = probe_addr(probes[i], k % 4);
         cay_prefix_t best;
         cay_label_t want = '0;
         cay_label_t got;
@@ -335,58 +342,126 @@ module cay_host_tb;
 
   // Capacity shapes
   task automatic test_capacity();
-    logic [127:0] base = 128'h2001_0db8_0000_0000_0000_0000_0000_0000;
     $display("-- trie: capacity shapes at 8,192 prefixes");
     for (int shape = 0; shape < 4; shape++) begin
+      cay_shape_source source = new(shape);
       cay_prefix_t set[$];
-      bit seen[logic [135:0]];
-      string name;
       bit ok;
-      case (shape)
-        0: begin
-          name = "clustered";
-          while (set.size() < 8192) begin
-            logic [127:0] a = base | (128'(($urandom % 16) * 256) << 80) | (random_addr() >> 40);
-            int unsigned len;
-            cay_prefix_t p;
-            case ($urandom_range(0, 5))
-              0: len = 40;
-              1: len = 48;
-              2: len = 52;
-              3: len = 56;
-              4: len = 60;
-              default: len = 64;
-            endcase
-            p = make_prefix(a, len);
-            if (seen.exists(prefix_key(p))) continue;
-            seen[prefix_key(p)] = 1'b1;
-            set.push_back(p);
-          end
-        end
-        1: begin
-          name = "one host per /64";
-          for (int i = 0; i < 8192; i++) set.push_back(make_prefix(base | (128'(i) << 64) | 128'd1, 128));
-        end
-        2: begin
-          name = "random hosts in 32 /64s";
-          while (set.size() < 8192) begin
-            logic [127:0] net = base | (128'(32'h000a_0000 + $urandom_range(0, 31)) << 64);
-            cay_prefix_t p = make_prefix(net | 128'({$urandom, $urandom}), 128);
-            if (seen.exists(prefix_key(p))) continue;
-            seen[prefix_key(p)] = 1'b1;
-            set.push_back(p);
-          end
-        end
-        default: begin
-          name = "::1 and ::2 per /64";
-          for (int i = 0; i < 4096; i++) begin
-            set.push_back(make_prefix(base | (128'(32'h0001_0000 + i) << 64) | 128'd1, 128));
-            set.push_back(make_prefix(base | (128'(32'h0001_0000 + i) << 64) | 128'd2, 128));
-          end
-        end
-      endcase
-      load_and_walk(name, set, 1'b0, SchemeAdaptive, 2, 1'b1, ok);
+      while (set.size() < 8192) set.push_back(source.draw());
+      load_and_walk(source.name(), set, 1'b0, SchemeAdaptive, 2, 1'b1, ok);
     end
+  endtask
+
+  // Apply one staged update to the images
+  function automatic void commit(cay_host host, cay_image_model model);
+    cay_axi_write_t q[$];
+    host.emit_before_flip(q);
+    host.emit_flip(q);
+    host.emit_after_flip(q);
+    model.apply_all(q);
+    host.flipped();
+  endfunction
+
+  // Single-prefix deletes and adds near capacity
+  task automatic test_churn(int shape, int unsigned changes);
+    cay_host host = new(1, 1, 1);
+    cay_image_model model = new(1, 1, 1);
+    cay_shape_source source = new(shape);
+    cay_rule_set set = new();
+    cay_prefix_t live[$];
+    cay_prefix_t earlier[$];
+    cay_prefix_t gone[$];
+    int unsigned committed = 0;
+    int unsigned rejected = 0;
+    int unsigned words = 0;
+    int unsigned labels = 0;
+    int unsigned why[string];
+    string reason;
+    real t0;
+
+    $display("-- trie: %0d single-prefix changes at 8,192 prefixes, %s", changes, source.name());
+    while (live.size() < 8192) live.push_back(source.draw());
+    set.extra_prefixes[1] = live;
+    check(host.stage(set, reason), {"churn load rejected: ", reason});
+    if (!host.last_ok) return;
+    commit(host, model);
+    $display("   loaded, free words per stage 1-15:%s", host.stage_free(1, 0));
+    t0 = wall_seconds();
+
+    for (int unsigned n = 0; n < changes; n++) begin
+      cay_rule_set next;
+      cay_prefix_t changed;
+      bit add = (live.size() < 8188) || (live.size() < 8192 && $urandom_range(0, 1));
+      int pick = -1;
+
+      // Let the simulator free the objects of the last change
+      #1;
+      next = host.current_set.clone();
+      if (add) begin
+        if (gone.size() != 0 && $urandom_range(0, 1)) begin
+          pick = $urandom_range(0, gone.size() - 1);
+          changed = gone[pick];
+        end else begin
+          changed = source.draw();
+        end
+        next.extra_prefixes[1].push_back(changed);
+      end else begin
+        int k = $urandom_range(0, live.size() - 1);
+        changed = live[k];
+        next.extra_prefixes[1].delete(k);
+      end
+      earlier = live;
+      if (!host.stage(next, reason)) begin
+        rejected++;
+        if (!why.exists(reason)) begin
+          why[reason] = 0;
+          $display("   change %0d (%s %s) rejected: %s", n, text_if(add, "add", "delete"),
+                   prefix_string(changed), reason);
+        end
+        why[reason]++;
+        continue;
+      end
+      committed++;
+      words += host.trie_words_written;
+      labels += host.labels_changed;
+      if (add) begin
+        live.push_back(changed);
+        if (pick >= 0) gone.delete(pick);
+      end else begin
+        live = next.extra_prefixes[1];
+        gone.push_back(changed);
+      end
+
+      // Check the changed prefix and a sample in both epochs, then after the flip
+      begin
+        cay_axi_write_t q[$];
+        cay_prefix_t sample[$];
+        sample.push_back(changed);
+        for (int k = 0; k < 40; k++) sample.push_back(live[$urandom_range(0, live.size() - 1)]);
+        host.emit_before_flip(q);
+        model.apply_all(q);
+        void'(check_probes(model, 1, host.current_epoch, earlier, sample, 1'b0, host.cur_encoder[1],
+                           2, $sformatf("change %0d, current epoch", n)));
+        void'(check_probes(model, 1, !host.current_epoch, live, sample, 1'b0, host.next_encoder[1],
+                           2, $sformatf("change %0d, next epoch", n)));
+        q.delete();
+        host.emit_flip(q);
+        host.emit_after_flip(q);
+        model.apply_all(q);
+        host.flipped();
+        void'(check_probes(model, 1, host.current_epoch, live, sample, 1'b0, host.cur_encoder[1], 2,
+                           $sformatf("change %0d, after retire", n)));
+      end
+    end
+
+    // Check every prefix at the end
+    void'(check_walks(model, 1, host.current_epoch, live, 1'b0, host.cur_encoder[1], 1, "after the changes"));
+    check(model.errors == 0, $sformatf("%0d image model errors, last: %s", model.errors, model.last_error));
+    $display("   %0d committed, %0d rejected, %0d prefixes at the end, %0.1f trie words and %0.1f labels written per change, %0.2f s per change",
+             committed, rejected, live.size(), real'(words) / (committed + 1e-9),
+             real'(labels) / (committed + 1e-9), (wall_seconds() - t0) / changes);
+    foreach (why[r]) $display("   rejected %0d times: %s", why[r], r);
+    $display("   free words per stage 1-15:%s", host.stage_free(1, 0));
   endtask
 
   // Image bit positions
@@ -798,6 +873,161 @@ module cay_host_tb;
     check(model.errors == 0, $sformatf("%0d image model errors, last: %s", model.errors, model.last_error));
   endtask
 
+  // Winner of an ordered rule list
+  function automatic int winner_index(cay_raw_rule order[$], cay_key_t k);
+    foreach (order[i]) if (order[i].matches_key(k)) return i;
+    return -1;
+  endfunction
+
+  // Rule modifications and moves near a full table
+  task automatic test_rule_changes();
+    cay_host host = new(1, 1, 1);
+    cay_image_model model = new(1, 1, 1);
+    cay_ref_model ref_model = new();
+    cay_prefix_t pool[$];
+    cay_rule_set set = new();
+    int used[$];
+    int unsigned modified = 0;
+    int unsigned moved = 0;
+    int unsigned rejected = 0;
+    int unsigned why[string];
+    string reason;
+    real bank_sum = 0;
+    int unsigned keys = 0;
+
+    $display("-- rules: modifications and moves with 2,040 of 2,048 entries used");
+    random_prefixes(300, pool, 3, 16);
+    for (int i = 0; i < int'(RuleCount); i++) used.push_back(i);
+    used.shuffle();
+    for (int k = 0; k < 2040; k++) set.rules[used[k]] = random_rule(pool, 1, 1);
+    check(host.stage(set, reason), {"rule set rejected: ", reason});
+    commit(host, model);
+
+    for (int n = 0; n < 300; n++) begin
+      int from;
+      int target = -1;
+      int placed;
+      bit modify = $urandom_range(0, 1);
+      bit ok;
+      cay_raw_rule r;
+      cay_raw_rule order[$];
+      cay_rule_set prior;
+      #1;
+      prior = host.current_set;
+      do from = $urandom_range(0, RuleCount - 1); while (!prior.has(from));
+      r = prior.rules[from].clone();
+      if (modify) begin
+        r.action = {$urandom, $urandom};
+        if ($urandom_range(0, 1)) begin
+          bit [15:0] bounds[4][2] = '{'{0, 1023}, '{80, 80}, '{1000, 2000}, '{5000, 5100}};
+          int k = $urandom_range(0, 3);
+          r.dport_lo = bounds[k][0];
+          r.dport_hi = bounds[k][1];
+        end
+        if ($urandom_range(0, 3) == 0) r.next_hdr_mask = 8'h00;
+        ok = host.modify_rule(from, r, placed, reason);
+      end else begin
+        do target = $urandom_range(0, RuleCount - 1); while (!prior.has(target));
+        ok = host.move_rule(from, target, placed, reason);
+      end
+      if (!ok) begin
+        string kind = reason;
+        for (int i = 0; i < reason.len(); i++) begin
+          if (reason[i] >= "0" && reason[i] <= "9") begin
+            kind = reason.substr(0, i - 1);
+            break;
+          end
+        end
+        rejected++;
+        if (!why.exists(kind)) begin
+          why[kind] = 0;
+          $display("   %s of rule %0d rejected: %s", text_if(modify, "modification", "move"), from, reason);
+        end
+        why[kind]++;
+        continue;
+      end
+      if (modify) modified++;
+      else moved++;
+
+      // Intended order of the rules
+      for (int i = 0; i < int'(RuleCount); i++) begin
+        if (i == target) order.push_back(r);
+        if (i == from) begin
+          if (modify) order.push_back(r);
+          continue;
+        end
+        if (prior.has(i)) order.push_back(prior.rules[i]);
+      end
+
+      // Check both epochs, then the order kept
+      begin
+        cay_axi_write_t q[$];
+        cay_rule_set next = host.next_set;
+        host.emit_before_flip(q);
+        model.apply_all(q);
+        check_classify(model, prior, host.current_epoch, 100, "current epoch", bank_sum, keys);
+        check_classify(model, next, !host.current_epoch, 100, "next epoch", bank_sum, keys);
+        q.delete();
+        host.emit_flip(q);
+        host.emit_after_flip(q);
+        model.apply_all(q);
+        host.flipped();
+        for (int k = 0; k < 200; k++) begin
+          cay_rule_set only = new();
+          cay_key_t key;
+          cay_result_t got;
+          int want;
+          only.rules[0] = r;
+          key = key_for(($urandom_range(0, 1)) ? only : next);
+          got = ref_model.predict(next, key, host.current_epoch);
+          want = winner_index(order, key);
+          checks++;
+          if (got.hit != (want >= 0) || (want >= 0 && got.action != order[want].action)) begin
+            failures++;
+            $display("MISMATCH: %s of rule %0d to %0d changed the winner of key %0h", text_if(modify, "modification", "move"),
+                     from, placed, key);
+          end
+        end
+      end
+    end
+    check(model.errors == 0, $sformatf("%0d image model errors, last: %s", model.errors, model.last_error));
+    $display("   %0d modified, %0d moved, %0d rejected, %0d rules valid", modified, moved, rejected,
+             host.current_set.count());
+    foreach (why[kind]) $display("   rejected %0d times: %s...", why[kind], kind);
+  endtask
+
+  // Re-encode below some prefixes of a full trie
+  task automatic test_reencode_below();
+    cay_host host = new(1, 1, 1);
+    cay_image_model model = new(1, 1, 1);
+    cay_shape_source source = new(0);
+    cay_rule_set set = new();
+    cay_prefix_t live[$];
+    cay_prefix_t roots[$];
+    int unsigned below = 0;
+    string reason;
+
+    $display("-- re-encode: subtrees of about 1,000 prefixes in a trie of 8,192");
+    while (live.size() < 8192) live.push_back(source.draw());
+    set.extra_prefixes[1] = live;
+    check(host.stage(set, reason), {"full trie rejected: ", reason});
+    commit(host, model);
+    foreach (live[i]) begin
+      if (live[i].len != 40 || below >= 1000) continue;
+      roots.push_back(live[i]);
+      foreach (live[k]) if (live[k].len > 40 && prefix_covers(live[i], live[k].addr)) below++;
+    end
+    check(host.reencode_below(1, roots, SchemeExclusive, reason), {"re-encode rejected: ", reason});
+    $display("   %0d roots, %0d prefixes below them, %0d labels changed, %0d trie words written",
+             roots.size(), below, host.labels_changed, host.trie_words_written);
+    check(host.trie_words_written == 0, "re-encode wrote trie words");
+    check(host.labels_changed >= 1000 && host.labels_changed <= below,
+          $sformatf("%0d labels changed for %0d prefixes below the roots", host.labels_changed, below));
+    commit(host, model);
+    void'(check_walks(model, 1, host.current_epoch, live, 1'b0, host.cur_encoder[1], 1, "after the re-encode"));
+    check(model.errors == 0, $sformatf("%0d image model errors, last: %s", model.errors, model.last_error));
+  endtask
+
   // Host rejections
   task automatic test_host_rejections();
     string reason;
@@ -864,18 +1094,31 @@ module cay_host_tb;
 
   initial begin
     real t0;
+    string part = "";
+    int unsigned churn_changes = 60;
     if ($value$plusargs("CASES=%s", cases_dir)) $display("cases from %s", cases_dir);
+    void'($value$plusargs("PART=%s", part));
+    void'($value$plusargs("CHANGES=%d", churn_changes));
     t0 = wall_seconds();
-    test_paper_example();
-    test_encoder_limits();
-    test_host_rejections();
-    test_packing();
-    test_trie_random();
-    test_bank_masks();
-    test_reencode();
-    test_updates(1, 1, 1);
-    test_updates(0, 0, 0);
-    test_capacity();
+    if (part == "" || part == "encoder") begin
+      test_paper_example();
+      test_encoder_limits();
+    end
+    if (part == "" || part == "images") begin
+      test_host_rejections();
+      test_packing();
+      test_trie_random();
+      test_bank_masks();
+      test_reencode();
+      test_updates(1, 1, 1);
+      test_updates(0, 0, 0);
+    end
+    if (part == "" || part == "capacity") begin
+      test_capacity();
+      test_reencode_below();
+    end
+    if (part == "" || part == "rules") test_rule_changes();
+    if (part == "" || part == "churn") for (int shape = 0; shape < 4; shape++) test_churn(shape, churn_changes);
     $display("%0d checks, %0d failures, %0.1f s", checks, failures, wall_seconds() - t0);
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

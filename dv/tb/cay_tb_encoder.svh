@@ -8,6 +8,8 @@ typedef enum int {
 
 class cay_label_encoder;
   int unsigned budget = cay_acl_pkg::LabelWidth;
+  int scheme = SchemeAdaptive;
+  int unsigned relabeled;
 
   // Prefixes, shortest first
   cay_prefix_t pfx[$];
@@ -123,6 +125,7 @@ class cay_label_encoder;
     int unsigned levels;
 
     reason = "";
+    this.scheme = scheme;
     build_tree(prefixes);
     label.delete();
     label_len.delete();
@@ -228,20 +231,243 @@ class cay_label_encoder;
       label.push_back(cay_acl_pkg::LabelWidth'(v << (budget - len)));
     end
 
-    // Check labels are unique
-    begin
-      int owner[logic [31:0]];
-      foreach (pfx[i]) begin
-        logic [31:0] k = {7'(label_len[i]), 5'd0, label[i]};
-        if (owner.exists(k)) begin
-          reason = $sformatf("%s and %s share a label", prefix_string(pfx[owner[k]]),
-                             prefix_string(pfx[i]));
-          return 1'b0;
-        end
-        owner[k] = i;
+    return unique_labels(reason);
+  endfunction
+
+  // Check labels are unique
+  function bit unique_labels(output string reason);
+    int owner[logic [31:0]];
+    reason = "";
+    foreach (pfx[i]) begin
+      logic [31:0] k = {7'(label_len[i]), 5'd0, label[i]};
+      if (owner.exists(k)) begin
+        reason = $sformatf("%s and %s share a label", prefix_string(pfx[owner[k]]),
+                           prefix_string(pfx[i]));
+        return 1'b0;
       end
+      owner[k] = i;
     end
     return 1'b1;
+  endfunction
+
+  function automatic logic [cay_acl_pkg::LabelWidth-1:0] span(int unsigned len);
+    if (len == 0) return '0;
+    return ~20'd0 << (20 - len);
+  endfunction
+
+  // Label bits from position from up to to, as a number
+  function automatic longint unsigned code_bits(logic [19:0] l, int unsigned from, int unsigned to);
+    if (to <= from) return 0;
+    return longint'(l >> (20 - to)) & ((longint'(1) << (to - from)) - 1);
+  endfunction
+
+  // Sibling codes of one group, kept prefix-free
+  longint unsigned group_codes[logic [31:0]];
+  bit group_inner[logic [31:0]];
+  longint unsigned inner_by_len[int][$];
+
+  function automatic logic [31:0] code_key(int unsigned len, longint unsigned value);
+    return {6'(len), 26'(value)};
+  endfunction
+
+  function bit code_fits(int unsigned len, longint unsigned value);
+    if (group_inner.exists(code_key(len, value))) return 1'b0;
+    for (int unsigned m = 1; m <= len; m++)
+      if (group_codes.exists(code_key(m, value >> (len - m)))) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void code_add(int unsigned len, longint unsigned value, int owner);
+    group_codes[code_key(len, value)] = owner;
+    for (int unsigned m = 0; m < len; m++) begin
+      logic [31:0] k = code_key(m, value >> (len - m));
+      if (!group_inner.exists(k)) begin
+        group_inner[k] = 1'b1;
+        inner_by_len[m].push_back(value >> (len - m));
+      end
+    end
+  endfunction
+
+  // Shortest code that keeps the group prefix-free
+  function bit code_free(int unsigned room, output int unsigned len, output longint unsigned value);
+    for (int unsigned m = 0; m < room; m++) begin
+      if (!inner_by_len.exists(m)) break;
+      foreach (inner_by_len[m][i]) begin
+        for (int b = 0; b < 2; b++) begin
+          longint unsigned v = (inner_by_len[m][i] << 1) | b;
+          if (!group_codes.exists(code_key(m + 1, v)) && !group_inner.exists(code_key(m + 1, v))) begin
+            len = m + 1;
+            value = v;
+            return 1'b1;
+          end
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function void set_label(int i, int p, int unsigned len, longint unsigned value);
+    int unsigned above = (p < 0) ? 0 : label_len[p];
+    logic [19:0] base = (p < 0) ? '0 : label[p];
+    label[i] = base | cay_acl_pkg::LabelWidth'(value << (budget - above - len));
+    label_len[i] = above + len;
+  endfunction
+
+  // Label one group of siblings, keeping every code that still fits
+  function bit assign_group(cay_label_encoder old, int p, output string reason);
+    int kids[$];
+    int pending[$];
+    int op = -1;
+    int unsigned above = (p < 0) ? 0 : label_len[p];
+    reason = "";
+    group_codes.delete();
+    group_inner.delete();
+    inner_by_len.delete();
+    group_inner[code_key(0, 0)] = 1'b1;
+    inner_by_len[0].push_back(0);
+    if (p >= 0) op = old.find(pfx[p]);
+    for (int c = (p < 0) ? root_first : first_child[p]; c >= 0; c = next_sibling[c]) kids.push_back(c);
+
+    // Keep codes below an unchanged ancestor
+    foreach (kids[k]) begin
+      int c = kids[k];
+      int j = old.find(pfx[c]);
+      bit keep = 1'b0;
+      if (j >= 0 && (p < 0 || op >= 0)) begin
+        int unsigned old_above = (p < 0) ? 0 : old.label_len[op];
+        int unsigned old_len = old.label_len[j];
+        if (old_len > old_above && (p < 0 || (old.label[j] & span(old_above)) == old.label[op]) &&
+            above + old_len - old_above <= budget) begin
+          longint unsigned v = code_bits(old.label[j], old_above, old_len);
+          if (code_fits(old_len - old_above, v)) begin
+            code_add(old_len - old_above, v, c);
+            set_label(c, p, old_len - old_above, v);
+            keep = 1'b1;
+            if (label[c] != old.label[j] || label_len[c] != old_len) relabeled++;
+          end
+        end
+      end
+      if (!keep) pending.push_back(c);
+    end
+
+    // Give new codes, splitting a sibling's code when the group is full
+    foreach (pending[k]) begin
+      int c = pending[k];
+      int unsigned len;
+      longint unsigned v;
+      if (!code_free(budget - above, len, v)) begin
+        int split = -1;
+        int unsigned split_len = 0;
+        longint unsigned split_value = 0;
+        foreach (group_codes[key]) begin
+          int unsigned l = key[31:26];
+          int s = int'(group_codes[key]);
+          if (above + l + 1 > budget) continue;
+          if (split < 0 || (first_child[s] < 0 && first_child[split] >= 0) ||
+              ((first_child[s] < 0) == (first_child[split] < 0) && l < split_len)) begin
+            split = s;
+            split_len = l;
+            split_value = key[25:0];
+          end
+        end
+        if (split < 0) begin
+          reason = $sformatf("no free label for %s below %s within the %0d-bit budget",
+                             prefix_string(pfx[c]), p < 0 ? "the root" : prefix_string(pfx[p]),
+                             budget);
+          return 1'b0;
+        end
+        group_codes.delete(code_key(split_len, split_value));
+        code_add(split_len + 1, split_value << 1, split);
+        set_label(split, p, split_len + 1, split_value << 1);
+        relabeled++;
+        len = split_len + 1;
+        v = (split_value << 1) | 1;
+      end
+      code_add(len, v, c);
+      set_label(c, p, len, v);
+      if (old.find(pfx[c]) >= 0) relabeled++;
+    end
+    return 1'b1;
+  endfunction
+
+  // Assign labels from an earlier encoding. Retained prefixes keep their labels, and a prefix
+  // that changes takes a free code among its siblings, so only its own subtree is relabeled.
+  function bit encode_from(cay_label_encoder old, cay_prefix_t prefixes[$], output string reason);
+    int groups[$];
+    reason = "";
+    scheme = old.scheme;
+    relabeled = 0;
+    build_tree(prefixes);
+    label.delete();
+    label_len.delete();
+    level_width.delete();
+    max_len = 0;
+    foreach (pfx[i]) begin
+      label.push_back('0);
+      label_len.push_back(0);
+    end
+    groups.push_back(-1);
+    while (groups.size() != 0) begin
+      int p = groups.pop_front();
+      if (!assign_group(old, p, reason)) return 1'b0;
+      for (int c = (p < 0) ? root_first : first_child[p]; c >= 0; c = next_sibling[c])
+        if (first_child[c] >= 0) groups.push_back(c);
+    end
+    foreach (pfx[i]) if (label_len[i] > max_len) max_len = label_len[i];
+    return unique_labels(reason);
+  endfunction
+
+  // Encode the subtrees below the given prefixes again, keeping every other label
+  function bit relabel_below(cay_label_encoder old, cay_prefix_t prefixes[$], cay_prefix_t roots[$],
+                             int new_scheme, output string reason);
+    reason = "";
+    scheme = old.scheme;
+    relabeled = 0;
+    build_tree(prefixes);
+    label.delete();
+    label_len.delete();
+    level_width.delete();
+    max_len = 0;
+    foreach (pfx[i]) begin
+      int j = old.find(pfx[i]);
+      label.push_back(j >= 0 ? old.label[j] : '0);
+      label_len.push_back(j >= 0 ? old.label_len[j] : 0);
+    end
+    foreach (roots[r]) begin
+      int top = find(roots[r]);
+      int stack[$];
+      int below[$];
+      cay_prefix_t members[$];
+      cay_label_encoder sub = new();
+      if (top < 0) begin
+        reason = $sformatf("%s is not referenced", prefix_string(roots[r]));
+        return 1'b0;
+      end
+      for (int c = first_child[top]; c >= 0; c = next_sibling[c]) stack.push_back(c);
+      while (stack.size() != 0) begin
+        int n = stack.pop_back();
+        below.push_back(n);
+        members.push_back(pfx[n]);
+        for (int c = first_child[n]; c >= 0; c = next_sibling[c]) stack.push_back(c);
+      end
+      if (!sub.encode(members, new_scheme, reason)) return 1'b0;
+      foreach (below[k]) begin
+        int n = below[k];
+        cay_acl_pkg::cay_label_t l = sub.lookup(pfx[n]);
+        logic [19:0] earlier = label[n];
+        int unsigned earlier_len = label_len[n];
+        label_len[n] = label_len[top] + l.len;
+        if (label_len[n] > budget) begin
+          reason = $sformatf("%s needs a %0d-bit label, over the %0d-bit budget",
+                             prefix_string(pfx[n]), label_len[n], budget);
+          return 1'b0;
+        end
+        label[n] = label[top] | (l.label >> label_len[top]);
+        if (label[n] != earlier || label_len[n] != earlier_len) relabeled++;
+      end
+    end
+    foreach (pfx[i]) if (label_len[i] > max_len) max_len = label_len[i];
+    return unique_labels(reason);
   endfunction
 
   // Assign prefix-free child codes

@@ -19,7 +19,21 @@ class cay_host;
   cay_trie_image cur_image[2];
   cay_trie_image next_image[2];
   bit image_replaced[2];
+  bit image_delta[2];
   cay_trie_builder builder;
+
+  // Words per stage that a full load leaves free
+  int unsigned stage_reserve = 256;
+
+  // Subtrees to encode again at the next update, and their scheme
+  cay_prefix_t relabel_roots[2][$];
+  int relabel_scheme;
+
+  // Figures of the last staged update
+  int unsigned trie_words_written;
+  int unsigned trie_words_freed;
+  int unsigned results_written;
+  int unsigned labels_changed;
 
   // Host copy of the flop tables
   cay_acl_pkg::cay_range_t cur_range[2][cay_acl_pkg::RangeCount];
@@ -372,6 +386,8 @@ class cay_host;
         if (next_image[dir] != null) root = next_image[dir].root;
         push(before_flip, root_table, 0, root, RootImageBits, 0);
       end
+    end else if (image_delta[dir]) begin
+      delta_writes(dir);
     end else if (next_image[dir] != null) begin
       // Rewrite changed labels in place
       foreach (next_image[dir].result_key[r]) begin
@@ -386,8 +402,113 @@ class cay_host;
              ResultImageBits, 0);
         push(after_flip, result_table, r, result_entry(2'b11, new_label, new_label),
              ResultImageBits, 1);
+        results_written++;
+        labels_changed++;
       end
     end
+  endfunction
+
+  // Check that an in-place update changes no word the current epoch uses
+  function bit delta_safe(int dir, output string reason);
+    cay_trie_image o = cur_image[dir];
+    cay_trie_image n = next_image[dir];
+    reason = "";
+    foreach (n.word[k]) begin
+      if (!o.word.exists(k) || o.word[k] == n.word[k]) continue;
+      if (n.word[k][1023] != cay_acl_pkg::WordLeaf || o.word[k][1023] != cay_acl_pkg::WordLeaf) begin
+        reason = $sformatf("word %0d:%0d would change while in use", k / 1024, k % 1024);
+        return 1'b0;
+      end
+      for (int r = 0; r < 4; r++) begin
+        if (n.leaf_used[k][r] && (!o.leaf_used[k][r] || n.word[k][144*r+:144] != o.word[k][144*r+:144])) begin
+          reason = $sformatf("leaf record %0d:%0d.%0d would change while in use", k / 1024, k % 1024, r);
+          return 1'b0;
+        end
+      end
+    end
+    foreach (n.result_key[r]) begin
+      if (o.result_key.exists(r) && o.result_key[r] != n.result_key[r]) begin
+        reason = $sformatf("result %0d would change prefix while in use", r);
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Writes of an in-place trie change. New words and results are written valid in the next epoch
+  // and retired as valid in both. Freed ones lose their next-epoch bit before the FLIP and the
+  // other bit after it, so that a retire write never changes what the current epoch uses.
+  function void delta_writes(int dir);
+    bit next = !current_epoch;
+    bit [1:0] now_only = current_epoch ? 2'b10 : 2'b01;
+    bit [1:0] next_only = ~now_only;
+    cay_trie_image o = cur_image[dir];
+    cay_trie_image n = next_image[dir];
+    cay_acl_pkg::cay_table_e trie_table = dir ? cay_acl_pkg::TableDstTrie : cay_acl_pkg::TableSrcTrie;
+    cay_acl_pkg::cay_table_e result_table = dir ? cay_acl_pkg::TableDstResult :
+        cay_acl_pkg::TableSrcResult;
+    cay_acl_pkg::cay_table_e root_table = dir ? cay_acl_pkg::TableDstRoot : cay_acl_pkg::TableSrcRoot;
+
+    // Words
+    foreach (n.word[k]) begin
+      if (!o.word.exists(k)) begin
+        push(before_flip, trie_table, k, n.word_with_valid(k, next_only), TrieImageBits, 0);
+        push(after_flip, trie_table, k, n.word_with_valid(k, 2'b11), TrieImageBits, 1);
+        trie_words_written++;
+      end else if (o.word[k] != n.word[k]) begin
+        logic [1023:0] w = o.word_with_valid(k, 2'b11);
+        for (int r = 0; r < 4; r++) if (o.leaf_used[k][r] && !n.leaf_used[k][r]) w[144*r+142+:2] = now_only;
+        push(before_flip, trie_table, k, w, TrieImageBits, 0);
+        push(after_flip, trie_table, k, n.word_with_valid(k, 2'b11), TrieImageBits, 1);
+      end
+    end
+    foreach (o.word[k]) begin
+      if (n.word.exists(k)) continue;
+      push(before_flip, trie_table, k, o.word_with_valid(k, now_only), TrieImageBits, 0);
+      push(after_flip, trie_table, k, o.word_with_valid(k, 2'b00), TrieImageBits, 1);
+      trie_words_freed++;
+    end
+
+    // Results
+    foreach (n.result_key[r]) begin
+      cay_prefix_t p = prefix_from_key(n.result_key[r]);
+      cay_acl_pkg::cay_label_t new_label = next_encoder[dir].lookup(p);
+      if (!o.result_key.exists(r)) begin
+        push(before_flip, result_table, r, result_entry(next_only, new_label, new_label),
+             ResultImageBits, 0);
+        push(after_flip, result_table, r, result_entry(2'b11, new_label, new_label), ResultImageBits, 1);
+        results_written++;
+      end else begin
+        cay_acl_pkg::cay_label_t old_label = cur_encoder[dir].lookup(p);
+        cay_acl_pkg::cay_label_t half[2];
+        if (old_label == new_label) continue;
+        half[current_epoch] = old_label;
+        half[next] = new_label;
+        push(before_flip, result_table, r, result_entry(2'b11, half[0], half[1]), ResultImageBits, 0);
+        push(after_flip, result_table, r, result_entry(2'b11, new_label, new_label), ResultImageBits, 1);
+        results_written++;
+        labels_changed++;
+      end
+    end
+    foreach (o.result_key[r]) begin
+      cay_acl_pkg::cay_label_t l;
+      if (n.result_key.exists(r)) continue;
+      l = cur_encoder[dir].lookup(prefix_from_key(o.result_key[r]));
+      push(before_flip, result_table, r, result_entry(now_only, l, l), ResultImageBits, 0);
+      push(after_flip, result_table, r, result_entry(2'b00, l, l), ResultImageBits, 1);
+    end
+
+    if (n.root != o.root) push(before_flip, root_table, 0, n.root, RootImageBits, 0);
+  endfunction
+
+  // Choose how to label one direction
+  function bit encode_direction(int d, cay_prefix_t prefixes[$], output string reason);
+    if (relabel_roots[d].size() != 0)
+      return next_encoder[d].relabel_below(cur_encoder[d], prefixes, relabel_roots[d], relabel_scheme,
+                                           reason);
+    if (cur_encoder[d].pfx.size() == 0 || cur_encoder[d].scheme != scheme || prefixes.size() == 0)
+      return next_encoder[d].encode(prefixes, scheme, reason);
+    return next_encoder[d].encode_from(cur_encoder[d], prefixes, reason);
   endfunction
 
   // Stage the next rule set
@@ -403,6 +524,10 @@ class cay_host;
     after_flip.delete();
     table_writes_before = 0;
     table_writes_after = 0;
+    trie_words_written = 0;
+    trie_words_freed = 0;
+    results_written = 0;
+    labels_changed = 0;
     next_set = null;
 
     // Check what the build can express
@@ -439,12 +564,13 @@ class cay_host;
       next_encoder[d] = new();
       next_image[d] = null;
       image_replaced[d] = 1'b0;
+      image_delta[d] = 1'b0;
       referenced(next, d, prefixes[d], zero[d]);
       if (d == 0 && !src_trie_en) begin
         void'(next_encoder[d].encode(prefixes[d], scheme, reason));
         continue;
       end
-      if (!next_encoder[d].encode(prefixes[d], scheme, reason)) begin
+      if (!encode_direction(d, prefixes[d], reason)) begin
         reason = $sformatf("%s labels: %s", field_name(d), reason);
         last_reason = reason;
         return 1'b0;
@@ -454,6 +580,14 @@ class cay_host;
         next_image[d] = cur_image[d];
       end else if (prefixes[d].size() == 0 && !zero[d]) begin
         image_replaced[d] = (cur_image[d] != null);
+      end else if (cur_image[d] != null) begin
+        if (!builder.update(cur_image[d], prefixes[d], zero[d], next_image[d]) ||
+            !delta_safe(d, builder.reason)) begin
+          reason = $sformatf("%s trie: %s", field_name(d), builder.reason);
+          last_reason = reason;
+          return 1'b0;
+        end
+        image_delta[d] = 1'b1;
       end else begin
         bit busy_words[int];
         bit busy_results[int];
@@ -461,10 +595,15 @@ class cay_host;
           foreach (cur_image[d].word[k]) busy_words[k] = 1'b1;
           foreach (cur_image[d].result_key[r]) busy_results[r] = 1'b1;
         end
+        // Leave room in every stage for later changes in place, unless the set needs it
+        builder.reserve = stage_reserve;
         if (!builder.build(prefixes[d], zero[d], busy_words, busy_results, next_image[d])) begin
-          reason = $sformatf("%s trie: %s", field_name(d), builder.reason);
-          last_reason = reason;
-          return 1'b0;
+          builder.reserve = 0;
+          if (!builder.build(prefixes[d], zero[d], busy_words, busy_results, next_image[d])) begin
+            reason = $sformatf("%s trie: %s", field_name(d), builder.reason);
+            last_reason = reason;
+            return 1'b0;
+          end
         end
         image_replaced[d] = 1'b1;
       end
@@ -555,6 +694,8 @@ class cay_host;
     cur_rule_slot = next_rule_slot;
     cur_class = next_class;
     cur_default_mask = next_default_mask;
+    relabel_roots[0].delete();
+    relabel_roots[1].delete();
   endfunction
 
   // Re-encode the same rules
@@ -565,6 +706,121 @@ class cay_host;
       $display("host: re-encode to scheme %0d rejected: %s", new_scheme, reason);
   endfunction
 
+  // Re-encode the subtrees below some prefixes of one direction
+  function bit reencode_below(int dir, cay_prefix_t roots[$], int new_scheme, output string reason);
+    bit ok;
+    relabel_roots[dir] = roots;
+    relabel_scheme = new_scheme;
+    ok = stage(current_set.clone(), reason);
+    if (!ok) relabel_roots[dir].delete();
+    return ok;
+  endfunction
+
+  // Two rules that some key can match together
+  function automatic bit prefixes_meet(cay_prefix_t a, cay_prefix_t b);
+    int unsigned len = (a.len < b.len) ? a.len : b.len;
+    return ((a.addr ^ b.addr) & prefix_mask(len)) == '0;
+  endfunction
+
+  function bit rules_overlap(cay_raw_rule a, cay_raw_rule b);
+    if (!prefixes_meet(a.src, b.src) || !prefixes_meet(a.dst, b.dst)) return 1'b0;
+    if (a.sport_hi < b.sport_lo || b.sport_hi < a.sport_lo) return 1'b0;
+    if (a.dport_hi < b.dport_lo || b.dport_hi < a.dport_lo) return 1'b0;
+    if (a.sport_lo > a.sport_hi || b.sport_lo > b.sport_hi) return 1'b0;
+    if (a.dport_lo > a.dport_hi || b.dport_lo > b.dport_hi) return 1'b0;
+    if (((a.next_hdr_value ^ b.next_hdr_value) & a.next_hdr_mask & b.next_hdr_mask) != 0) return 1'b0;
+    if (((a.tcp_flags_value ^ b.tcp_flags_value) & a.tcp_flags_mask & b.tcp_flags_mask) != 0) return 1'b0;
+    if (((a.dscp_value ^ b.dscp_value) & a.dscp_mask & b.dscp_mask) != 0) return 1'b0;
+    if (((a.vrf_value ^ b.vrf_value) & a.vrf_mask & b.vrf_mask) != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Free index for a rule that must sit at position place, counted in half indices: 2i is the
+  // place of rule i and 2i-1 the gap above it. The index must be free in the current epoch, and
+  // no rule that overlaps the new one may lie between the index and the place, so that every
+  // key keeps the winner that the intended order gives.
+  function int free_index(cay_raw_rule r, int from, int place, output string reason);
+    int best = -1;
+    int nearest = -1;
+    int blocker = -1;
+    reason = "";
+    for (int f = 0; f < int'(cay_acl_pkg::RuleCount); f++) begin
+      int lo;
+      int hi;
+      int first_block = -1;
+      if (current_set.has(f)) continue;
+      lo = (2 * f < place) ? 2 * f : place;
+      hi = (2 * f < place) ? place : 2 * f;
+      for (int y = (lo + 2) / 2; 2 * y < hi; y++) begin
+        if (y == from || !current_set.has(y)) continue;
+        if (rules_overlap(r, current_set.rules[y])) begin
+          first_block = y;
+          break;
+        end
+      end
+      if (nearest < 0 || (2 * f - place) * (2 * f - place) < (2 * nearest - place) * (2 * nearest - place)) begin
+        nearest = f;
+        blocker = first_block;
+      end
+      if (first_block >= 0) continue;
+      if (best < 0 || (2 * f - place) * (2 * f - place) < (2 * best - place) * (2 * best - place))
+        best = f;
+    end
+    if (best < 0) begin
+      if (nearest < 0) reason = $sformatf("no rule index is free in epoch %0d", current_epoch);
+      else
+        reason = $sformatf("no free index keeps the order: rule %0d overlaps the new rule and lies between the nearest free index %0d and its place",
+                           blocker, nearest);
+    end
+    return best;
+  endfunction
+
+  // Modify a rule's fields at a free index of the same priority
+  function bit modify_rule(int from, cay_raw_rule r, output int placed, output string reason);
+    cay_rule_set next;
+    placed = -1;
+    if (!current_set.has(from)) begin
+      reason = $sformatf("rule %0d is not valid", from);
+      return 1'b0;
+    end
+    next = current_set.clone();
+    if (r.same_fields(current_set.rules[from])) begin
+      placed = from;
+    end else begin
+      placed = free_index(r, from, 2 * from, reason);
+      if (placed < 0) return 1'b0;
+      next.rules[from] = null;
+    end
+    next.rules[placed] = r.clone();
+    return stage(next, reason);
+  endfunction
+
+  // Move a rule to just above rule target, or below every rule when target is negative
+  function bit move_rule(int from, int target, output int placed, output string reason);
+    cay_rule_set next;
+    int place = (target < 0) ? 2 * int'(cay_acl_pkg::RuleCount) : 2 * target - 1;
+    placed = -1;
+    if (!current_set.has(from)) begin
+      reason = $sformatf("rule %0d is not valid", from);
+      return 1'b0;
+    end
+    placed = free_index(current_set.rules[from], from, place, reason);
+    if (placed < 0) return 1'b0;
+    next = current_set.clone();
+    next.rules[placed] = next.rules[from];
+    next.rules[from] = null;
+    return stage(next, reason);
+  endfunction
+
+  // Free words per stage
+  function string stage_free(int dir, bit staged);
+    cay_trie_image img = staged ? next_image[dir] : cur_image[dir];
+    string s = "";
+    for (int k = 1; k < int'(cay_acl_pkg::StageCount); k++)
+      s = {s, $sformatf(" %0d", int'(cay_acl_pkg::StageWords) - (img == null ? 0 : int'(img.stage_words[k])))};
+    return s;
+  endfunction
+
   // Words used per stage
   function string stage_usage(int dir, bit staged);
     cay_trie_image img = staged ? next_image[dir] : cur_image[dir];
@@ -572,5 +828,53 @@ class cay_host;
     if (img == null) return "empty";
     for (int k = 1; k < int'(cay_acl_pkg::StageCount); k++) s = {s, $sformatf(" %0d", img.stage_words[k])};
     return s;
+  endfunction
+endclass
+
+// Prefixes of the capacity shapes
+class cay_shape_source;
+  int shape;
+  int unsigned serial;
+  bit seen[logic [135:0]];
+  logic [127:0] base = 128'h2001_0db8_0000_0000_0000_0000_0000_0000;
+
+  function new(int shape);
+    this.shape = shape;
+    serial = 0;
+  endfunction
+
+  function string name();
+    case (shape)
+      0: return "clustered";
+      1: return "one host per /64";
+      2: return "random hosts in 32 /64s";
+      default: return "::1 and ::2 per /64";
+    endcase
+  endfunction
+
+  function cay_prefix_t candidate();
+    logic [127:0] random = {$urandom, $urandom, $urandom, $urandom};
+    case (shape)
+      0: begin
+        int unsigned lengths[6] = '{40, 48, 52, 56, 60, 64};
+        logic [127:0] a = base | (128'(($urandom % 16) * 256) << 80) | (random >> 40);
+        return make_prefix(a, lengths[$urandom_range(0, 5)]);
+      end
+      1: return make_prefix(base | (128'(serial) << 64) | 128'd1, 128);
+      2: return make_prefix(base | (128'(32'h000a_0000 + $urandom_range(0, 31)) << 64) |
+                            128'({$urandom, $urandom}), 128);
+      default: return make_prefix(base | (128'(32'h0001_0000 + serial / 2) << 64) | 128'(serial % 2 + 1), 128);
+    endcase
+  endfunction
+
+  // Draw a prefix not drawn before
+  function cay_prefix_t draw();
+    cay_prefix_t p;
+    do begin
+      p = candidate();
+      serial++;
+    end while (seen.exists(prefix_key(p)));
+    seen[prefix_key(p)] = 1'b1;
+    return p;
   endfunction
 endclass

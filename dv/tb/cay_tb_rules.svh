@@ -26,6 +26,12 @@ function automatic bit prefix_equal(cay_prefix_t a, cay_prefix_t b);
   return a.len == b.len && a.addr == b.addr;
 endfunction
 
+// Text by a condition, without the padding that a ternary of literals gets
+function automatic string text_if(bit condition, string yes, string no);
+  if (condition) return yes;
+  return no;
+endfunction
+
 // Prefix key, length first
 function automatic logic [135:0] prefix_key(cay_prefix_t p);
   return {8'(p.len), p.addr};
