@@ -322,6 +322,34 @@ Make-before-break update
    copy the new label half over the old one in each re-encoded result entry.
    They run only after the drain. Finish them before the next FLIP.
 
+Changing entries in use
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An entry that E uses is never given new content. A change is made as a new
+entry and a deleted one, in one update:
+
+* A rule whose fields other than its labels change, or whose action changes,
+  is written valid in the next epoch at an index that is free in E, and its
+  old index is deleted. The lowest index wins, so the new index must give
+  every key the winner of the intended order: no valid rule that some key can
+  match together with the changed rule may lie between the new index and the
+  rule's intended place. A rule that moves to another priority is written in
+  the same way, with its new place as the intended one.
+* A prefix added to or deleted from a trie changes the node that holds it or
+  points to its leaf record, and every node above it, because a child's index
+  is its chunk base plus its rank. Each changed node, each changed chunk's
+  whole child block (unchanged siblings copied as they are) and each changed
+  64-bit group of results is written into free places. Every child block stays
+  in a later stage than the node that points to it. The next epoch's root
+  points to the new top node.
+* A trie word, leaf record or result entry that the next epoch no longer uses
+  is rewritten before the FLIP with its content unchanged and only E's valid
+  bit set, and that bit is cleared by a retire write. A leaf word that keeps
+  some of its records is rewritten whole, with those records unchanged.
+
+A place freed by an update can be used from the next update on, once its
+retire write has run.
+
 Registers
 ---------
 

@@ -161,6 +161,67 @@ A typical first load after reset is:
 #. Push the retire writes, which set the epoch 0 valid bits of the trie
    entries.
 
+Changing a full table
+---------------------
+
+Every change is made while the old entries stay in use, so you need free
+places for the new entries of one update, but never a second copy of a table.
+The rules for changing entries in use are in ``interface.rst``. The testbench
+host follows them as described here, and rejects a change before writing
+anything when it cannot.
+
+Adding or deleting a prefix. Only the path from the root to the prefix
+changes. For each node on the path whose word changes, you write the node into
+a free word, and you write the whole child block that holds it (its siblings
+in the same 64-child chunk, copied unchanged) into a run of free words of one
+stage. A changed leaf block takes a run of free words of its own. A block may
+use any stage after the node that points to it and before the stages of its
+own children. The host tries the block's old stage first and then the stages
+with the most free words, and takes the smallest free run that fits. A change
+is rejected when some changed block finds no run of free words in any of its
+stages. The message names the block, the stages it may use, and the free words
+and the longest free run of each of them. A rejection therefore means that the
+free space of those stages is too fragmented or too small for the block, not
+that the trie is full. Results of a changed node take a new run of result
+entries for each changed 64-bit group only.
+
+Leave free words in every stage when you load a table, because a change needs
+room for its new blocks in the stages around the old ones. The testbench host
+leaves 256 words free in each stage of a full load whenever the set still fits.
+With that margin, the host model test (``make test``) commits every
+single-prefix change on each of the four 8,192-prefix shapes. Packed without
+the margin, the clustered shape fills stages 3 to 5, and about one change in
+six is rejected because no run of free words is long enough for a block of
+about 50 nodes.
+
+Labels stay as they are when prefixes change. An added prefix takes the
+shortest free code among its siblings, and only its own subtree is relabeled.
+When every code of the siblings is taken, the sibling with the shortest code
+gives up one bit, which relabels that sibling's subtree as well. A change is
+rejected when the new labels would need more than 20 bits.
+
+Re-encoding. A re-encode changes labels only. You rewrite the next-epoch half
+of every result entry and rule whose label changes, and you write no trie word,
+so a re-encode never needs free places. You can re-encode the whole table with
+another scheme, or only the subtrees below some prefixes, which keeps every
+other label.
+
+Modifying a rule. A rule whose fields other than its prefixes change, or
+whose action changes, is written at another index that is free in the current
+epoch, and the old index is deleted in the same update. The new index must keep
+the winner of every key: no valid rule that can match a key together with the
+new rule may lie between the new index and the old one. The host takes the
+nearest free index that meets this, so rules that cannot match the same keys
+never constrain a change. A change of prefixes only is made in place.
+
+Moving a rule. A rule moves to just above another rule in the same way,
+with the free index checked against the new place instead of the old one.
+
+A rule change is rejected when no free index meets the order rule. The message
+names the nearest free index and a rule that overlaps the changed one and lies
+between that index and the intended place. Leaving a few free entries spread
+over the table, rather than all at one end, keeps such rejections rare.
+
 Special cases
 -------------
 
