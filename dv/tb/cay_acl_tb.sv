@@ -126,6 +126,7 @@ module cay_acl_tb
   `include "cay_acl_tb_rules.svh"
   `include "cay_acl_tb_helpers.svh"
   `include "cay_acl_tb_tests.svh"
+  `include "cay_acl_tb_tests_churn.svh"
   `include "cay_acl_tb_classify.svh"
 
   // Reset, held for a few cycles and released after a clock edge

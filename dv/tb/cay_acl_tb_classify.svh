@@ -916,6 +916,6 @@
       "slot_adjacent": test_slot_adjacent();
       "counters": test_counters();
       "reset_traffic": test_reset_traffic();
-      default: fail($sformatf("unknown test %s", name));
+      default: run_churn_test(name);
     endcase
   endtask
