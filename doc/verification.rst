@@ -192,6 +192,16 @@ exhausted, a slot while a key waits, class hits, and others in each unit).
 The test plan's own cover points are the items of the table above. Each one is
 counted as reached only when the test that owns it passes.
 
+``acl_axi_readback_meet`` reaches ``ReadPushMeetsSet_C`` of the register
+window, and ``acl_axi_backpressure`` reaches the arms that hold BVALID and
+RVALID while the ready is low. This was checked by running the three default
+``acl_axi_*`` tests on the default coverage build of
+``dv/coverage/run_coverage.py``. ``PushPopFull`` of ``cay_fifo`` cannot be
+reached from the top-level ports. A CMD or DATA write that meets the first pop
+from a full command FIFO reads FIFO_FREE as zero in its cycle, so it must be
+dropped, and ``acl_axi_fifo_full_pop`` checks that it is. Only the
+``wrappers`` unit test pushes and pops a full FIFO in one cycle.
+
 Formal and protocol models
 --------------------------
 
