@@ -10,11 +10,15 @@ macro-tiled SRAM wrappers (``CAY_USE_MACROS``) are not elaborated in either
 build and have no coverage points. The ``wrappers_macros`` and
 ``trie_unit_macros`` tests of ``make test`` exercise them.
 
-Each testbench is built with the flags of ``make test`` plus
-``--coverage-line`` and ``--coverage-user``. Toggle coverage is off. Verilator
+``make test`` builds ``cay_acl_tb`` once per build with ``--coverage-line`` and
+``--coverage-user`` added to its usual flags, and every top-level test writes
+its counts to ``build/test/coverage/<test>.dat``. The coverage run therefore
+needs no build of its own, and the tests run with assertions on exactly as
+they do for their pass or fail verdict. Toggle coverage is off. Verilator
 counts a point for every procedural block and for every arm of an ``if``, a
 ``case`` or a conditional operator inside one. Continuous assignments carry no
-points. Every ``CAY_COVER`` property in the RTL becomes a user point.
+points. Every ``CAY_COVER`` property in the RTL becomes a user point, and
+these are the cover points of the test plan.
 
 Running coverage
 ----------------
@@ -22,10 +26,12 @@ Running coverage
 You run the measurement with ``make coverage``, which calls
 ``dv/coverage/run_coverage.py``. The script does the following:
 
-#. builds ``cay_acl_tb`` in both builds under ``build/coverage/``,
-#. runs the tests listed below on the seeds and plusargs of
-   ``dv/tests/list.txt``, each writing its own data file to
-   ``build/coverage/data/``,
+#. runs every ``cay_acl_tb`` test of ``dv/tests/list.txt`` through
+   ``dv/run_tests.py``, which builds the two testbenches if they are out of
+   date,
+#. takes the data file of every test that passed, and counts a test that
+   failed, is missing or left no data as a failed check (a test marked
+   ``known-fail`` is left out without failing the run),
 #. merges the data into ``build/coverage/merged.dat`` with
    ``verilator_coverage`` and writes an annotated copy of the sources to
    ``build/coverage/annotated/``,
@@ -33,10 +39,10 @@ You run the measurement with ``make coverage``, which calls
    branches per RTL file, the total and every cover point with its hit count,
 #. lists the uncovered lines per file in ``build/coverage/uncovered.txt``.
 
-The script uses four jobs (``--jobs`` changes this). ``--no-build`` reuses the
-builds already in ``build/coverage/``. ``--units`` adds the unit tests that run
-in seconds (``wrappers``, ``frontend_unit``, ``trie_unit``, ``engine_unit``,
-``engine_unit_min``, ``match_unit``, ``match_unit_min`` and ``formal_sim``).
+With ``COVERAGE_ARGS=--reuse`` the script skips the first step and takes the
+data and verdicts of the last ``make test`` (``build/test/results.json``).
+CI runs it this way right after ``make test``. A data file older than its
+testbench is refused.
 
 Points are merged over instances, so a source line or branch arm counts as hit
 when any instance of its module reaches it. A source line counts as hit only
@@ -45,37 +51,10 @@ source location, so ``FullSeen`` in ``cay_fifo.sv`` is hit when either FIFO
 fills.
 
 The run passes when line coverage and branch coverage are each at least 90%
-and every cover point is hit. A build or test failure, a missing tool and an
-exclusion that matches no point each count as a failed check. The script ends
-with a line ``N passed, M failed`` and exits non-zero on any failure.
-
-Tests
------
-
-Every test below runs in both builds. The tests that take minutes
-(``reencode``, ``capacity`` and ``banks``) are left out to keep the run short.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reaches
-   * - ``acl_reg_access``
-     - Register window decode, read-only and unmapped accesses, interrupt
-   * - ``acl_first_keys``
-     - Reset release, default action, first-cycle access
-   * - ``acl_cmd_errors``
-     - Every command error, FIFO overflow, halt and flush
-   * - ``acl_basic_classify``, ``acl_throughput``
-     - Full-rate key path, slots stolen by updates
-   * - ``acl_flip_traffic``, ``acl_flip_stall``, ``acl_flip_behind_write``
-     - Epoch flip, drain under sink stall, retire
-   * - ``acl_corners``, ``acl_slot_adjacent``
-     - Prefix and range edges, keys beside a rewriting slot
-   * - ``acl_counters``
-     - Counter read, clear and bypass
-   * - ``acl_reset_traffic``
-     - Reset in mid-traffic, mid-update and mid-drain
+and every cover point is hit. A cover point that is never hit fails the run.
+A failed test, a missing tool and an exclusion that matches no point each
+count as a failed check. The script ends with a line ``N passed, M failed``
+and exits non-zero on any failure.
 
 Exclusions
 ----------
@@ -91,12 +70,10 @@ two builds elaborate is counted.
 Result
 ------
 
-The figures below were printed by ``python3 dv/coverage/run_coverage.py
---no-build`` on the two builds of ``cay_acl_tb``, which had been built with the
-same Verilator command as the script's build step. The unit tests were not
-part of this run. The 24 tests took 42 s on four jobs. Each coverage build
-took about 35 minutes on a shared machine, almost all of it in the C++
-compiler.
+The figures below were printed by ``make coverage COVERAGE_ARGS=--reuse`` in
+a run of ``.ci/run`` on a clean clone, over the data of all 33 ``cay_acl_tb``
+tests of ``make test`` (18 in the default build and 15 in the smallest build),
+which all passed. The merge and the report took 2 s.
 
 .. list-table::
    :header-rows: 1
@@ -127,17 +104,17 @@ Both totals are above 90%. Three branch arms are not reached:
      - Test that would reach it
    * - ``cay_reg_window.sv`` line 241
      - ``bvalid_q`` held while ``s_axi_bready_i`` is low
-     - ``formal_sim``, whose AXI master drops ``bready`` at random
+     - A top-level test whose AXI master drops ``bready``
    * - ``cay_reg_window.sv`` line 347
      - ``rvalid_q`` held while ``s_axi_rready_i`` is low
-     - ``formal_sim``, which drops ``rready`` at random
+     - A top-level test whose AXI master drops ``rready``
    * - ``cay_tcam_bank.sv`` line 66
      - Operand clock running with ``load_i`` low
      - None in the suite. The arm runs only with ``test_en_i`` asserted,
        which the top-level testbench ties low.
 
 Two of the 15 cover points are not hit, so the run fails its cover point
-check:
+check (2 passed, 1 failed):
 
 .. list-table::
    :header-rows: 1
@@ -148,9 +125,7 @@ check:
    * - ``PushPopFull`` (``cay_fifo.sv`` line 111)
      - Push and pop in one cycle on a full FIFO
      - A top-level test that keeps the command FIFO full while the engine
-       pops, for example ``acl_cmd_errors`` with writes issued during a
-       drain
+       pops
    * - ``ReadPushMeetsSet_C`` (``cay_reg_window.sv`` line 384)
      - A READ command pushed in the cycle that the read-back capture sets
-     - Back-to-back READ commands written without waiting for the capture,
-       or ``formal_sim``
+     - Back-to-back READ commands written without waiting for the capture

@@ -168,3 +168,92 @@ counters, which only the smallest build contains, so their test is
 ``match_unit_min``. M11, which keeps read-back valid from ever rising,
 survived ``acl_reg_access`` at first. That test now reads a table back and
 follows read-back valid, and kills it.
+
+Continuous integration
+----------------------
+
+CI runs ``bash .ci/run`` on a clean clone. The script installs what is missing
+from Debian, checks that every tool is on the path, and then runs six make
+targets on every core that ``nproc`` reports. ``make test`` and then ``make
+coverage`` run at normal priority. ``make lint``, ``make elab``, ``make
+formal`` and ``make mutants`` run beside them at a lower priority (``nice``
+10), so that they fill the cores that the tests leave idle without delaying
+the top-level testbench. Each step writes its own log under ``build/ci/``,
+which is printed whole when the step ends, followed by its time and the load
+average. The script closes with a table of the steps and then the test
+runner's own ``N passed, M failed`` line, and it exits non-zero when any step
+fails.
+
+``dv/run_tests.py`` builds each testbench once per build and runs every test
+of that testbench on the one binary. The two builds of ``cay_acl_tb`` start
+first, with half the cores each, because their C++ takes longest. Every test
+starts as soon as its testbench is built, and among the tests that are ready
+the longest expected one starts first. The expected time is the test's time in
+the last run (``build/test/durations.json``), or its ``timeout=`` field when
+there is none, as on a clean clone. A long test must therefore carry a
+``timeout=`` that ranks it ahead of the short ones. The model is compiled at
+``-O1``, except code that runs once and the one large coroutine that holds the
+top-level test sequences, which are compiled at ``-O0``.
+
+``make mutants`` builds each mutant's testbench at ``-O0``, because each
+mutant's test runs for seconds, and runs the mutants side by side on two cores
+each, the mutants of the top-level testbench first. A mutant with a proof in
+``dv/mutants/eqy/`` is not simulated. Its proof compares the mutated unit with
+the unmutated one in eqy, with every flop started from its reset value and the
+asynchronous resets turned into logic, so that a changed reset value is
+compared like any other value. M04 and M21 are proved equivalent this way. A
+proof that eqy cannot close fails the step, as does a surviving mutant.
+
+The table gives the step times of one run of ``.ci/run`` on a clean clone
+with all 8 cores, next to the earlier serial script. The machine was shared
+with other builds, a synthesis and a timing run, at a load average of 24 to 36
+and with its swap full for part of the run, so the times show the shape of the
+run more than its length. Every step but ``make coverage`` passed, which
+failed only on the two cover points that no test hits yet (``coverage.rst``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Serial script, 8 cores
+     - This script, 8 cores, load 24 to 36
+   * - ``make lint``
+     - 85 s
+     - 507 s
+   * - ``make test``
+     - 1,565 s
+     - 2,919 s
+   * - ``make elab``
+     - 116 s
+     - 1,616 s
+   * - ``make coverage``
+     - not in CI
+     - 3 s, on the data of ``make test``
+   * - ``make formal``
+     - 122 s
+     - 164 s
+   * - ``make mutants``
+     - 1,582 s
+     - 1,338 s
+   * - Whole run
+     - about 58 minutes
+     - 3,625 s
+
+The run used 109 minutes of user and 31 minutes of system CPU time, about
+18 minutes of all 8 cores. Its length was set by the low-priority steps, whose
+elaboration alone took 27 minutes while the swap was full. ``make mutants``
+passed with 28 mutants killed and M04 and M21 proved equivalent. In that run
+the unit testbenches were still built before the first top-level test
+started. The runner now ranks each unit build by its own time and its longest
+test, so the capacity and re-encode tests start as soon as ``cay_acl_tb`` is
+built.
+
+In that run each build of ``cay_acl_tb`` took 732 s (smallest) and 796 s
+(default) on four cores each, against 1,506 s and 1,551 s on one core each
+for the serial script at a load of about 20. The file that holds the top-level
+test sequences compiled in 167 s at ``-O0`` and had not finished after 23
+minutes at ``-O1``. The longest test, ``acl_capacity_clustered``, took 745 s,
+so ``make test`` cannot end sooner than about 26 minutes after it starts on a
+machine this loaded. A run on two cores (``taskset -c 0,1``) was started
+beside it and stopped after 27 minutes, when the swap filled. By then it had
+passed ``make lint`` in 467 s and built the default ``cay_acl_tb`` in 826 s.
