@@ -32,8 +32,9 @@ RTL_LISTS = {
 }
 
 # The top-level testbench is built once per build with line and cover point
-# counters, so that its tests also give the coverage figures
-COVERAGE_TOPS = {"cay_acl_tb"}
+# counters, so that its tests also give the coverage figures. The wrappers
+# testbench adds the directed FIFO cases that the top cannot reach.
+COVERAGE_TOPS = {"cay_acl_tb", "cay_wrappers_tb"}
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 # Testbenches whose C++ takes minutes, started first and given more cores,

@@ -21,7 +21,7 @@ ROOT = run_tests.ROOT
 WORK = ROOT / "build" / "coverage"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 TARGET = 90.0
-TOP = "cay_acl_tb"
+TOPS = run_tests.COVERAGE_TOPS
 
 say = run_tests.say
 
@@ -142,9 +142,9 @@ def main():
     # Select every top-level test of the list
     tests, errors = run_tests.parse_list(run_tests.TEST_LIST)
     problems += errors
-    tests = [test for test in tests if test.top == TOP]
+    tests = [test for test in tests if test.top in TOPS]
     if not tests:
-        problems.append(f"no {TOP} test in {run_tests.TEST_LIST.name}")
+        problems.append(f"no test of {', '.join(sorted(TOPS))} in {run_tests.TEST_LIST.name}")
     for tool in ("verilator", "verilator_coverage"):
         if shutil.which(tool) is None:
             problems.append(f"{tool} not found")
@@ -158,7 +158,7 @@ def main():
     if args.reuse:
         say(f"reusing the data of the last test run in {run_tests.COVERAGE_DIR.relative_to(ROOT)}")
     else:
-        say(f"running {len(tests)} {TOP} test(s) with coverage on {args.jobs} job(s)")
+        say(f"running {len(tests)} test(s) with coverage on {args.jobs} job(s)")
         run_tests_for(tests, args.jobs)
 
     # Collect the data of every test that passed
