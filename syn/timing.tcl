@@ -97,7 +97,11 @@ if {$top eq "cay_acl"} {
   named_path "root epoch select" $root_cells $root_cells
   named_path "counter bypass" $clocked $counter_cells
   named_path "window read mux" $clocked $window_read
-  named_path "stage operand load" $clocked $banks
+  set operand_pins [list]
+  foreach port {key_i* cover_i* key_epoch_i load_i} {
+    set operand_pins [concat $operand_pins [get_pins -quiet u_array.gen_bank*/$port]]
+  }
+  named_path "stage operand load" $clocked $operand_pins
   named_path "stage bank encode" $banks $encoders
   named_path "stage cross encode" $encoders $rule
 } elseif {$top eq "cay_tcam_bank"} {
@@ -107,8 +111,11 @@ if {$top eq "cay_acl"} {
   named_path "stage entry write" $bank_registers $entries
 }
 
-# Abstract the block for the top-level run
+# Abstract the block for the top-level run, without the port delays that
+# the top level supplies itself
 if {[info exists ::env(CAY_MODEL)] && $::env(CAY_MODEL) ne ""} {
+  unset_input_delay -clock clk_i [all_inputs]
+  unset_output_delay -clock clk_i [all_outputs]
   write_timing_model -library_name ${top}_model -cell_name $top $::env(CAY_MODEL)
   puts "model $::env(CAY_MODEL)"
 }
