@@ -168,3 +168,146 @@ counters, which only the smallest build contains, so their test is
 ``match_unit_min``. M11, which keeps read-back valid from ever rising,
 survived ``acl_reg_access`` at first. That test now reads a table back and
 follows read-back valid, and kills it.
+
+Timing
+------
+
+``make synth`` synthesizes the default build at full size with the stock ORFS
+Yosys flow on ASAP7 (``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``)
+and times the netlist with OpenSTA at the slow corner against the 2,222 ps
+clock of ``syn/cay_acl.sdc``, with the macro Liberty files. Every instance of
+the rule entry, the bank, the trie stage, the trie root and the trie result
+table elaborates to one module, which ``syn/merge_modules.tcl`` compares and
+keeps, so that each is mapped once. The flat netlist takes too much memory in
+OpenSTA, so the bank is timed on its own and then stands in the top level as
+the timing model that OpenSTA writes for it. ``syn/timing_report.py`` prints
+the summary into ``build/synth/timing_summary.txt`` and fails the target when
+a section is missing or a slack is negative.
+
+No net is buffered before placement, so a gate that drives many loads shows a
+large delay, and so does the gate after it, because of the slow edge it
+receives. The summary therefore splits each path into the delay of the cells
+that drive 32 or more loads or 40 fF (fan-out) and the rest (logic).
+
+The figures below come from ``make synth`` on the default build. Synthesis
+took 25 minutes with a peak of 0.8 GB. The two OpenSTA runs took 1.1 GB and
+2.5 GB.
+
+.. list-table:: Full-size netlist
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 4,153,122
+   * - Flops
+     - 706,870
+   * - Clock gates
+     - 2,080
+   * - Macros
+     - 480 ``fakeram7_256x256``, 34 ``fakeram7_2048x39``, 16
+       ``fakeregfile_128x64``
+   * - Area
+     - 2,044,913 um2, of which 1,438,400 um2 in macros
+
+.. list-table:: Worst slack of each path group (ps)
+   :header-rows: 1
+
+   * - Group
+     - Slack
+     - Path
+   * - reg2reg
+     - -4,036
+     - Slot bus data bit 0 to the trie roots and the default actions
+   * - in2reg
+     - 611
+     - ``test_en_i`` to the bank clock gates
+   * - reg2out
+     - 1,327
+     - Result queue read pointer to ``result_o``
+   * - in2out
+     - 1,214
+     - ``s_axi_awvalid_i`` to ``s_axi_wready_o``
+
+The ten worst register paths all start at the slot bus register. One inverter
+in the update engine drives each data bit to 173 loads (703 fF), mostly the
+write data pins of the trie macros, and takes 4.5 ns before placement. The
+logic behind it is one AND-OR gate, which takes 1.6 ns on the 9.9 ns edge.
+
+.. list-table:: Named paths and bank stages (ps)
+   :header-rows: 1
+
+   * - Path
+     - Slack
+     - Arrival
+     - Fan-out
+     - Logic
+   * - Slot bus to the tables
+     - -4,036
+     - 6,188
+     - 4,500
+     - 1,688
+   * - Slot bus to the bank update registers
+     - -3,342
+     - 5,498
+     - 4,500
+     - 997
+   * - Hit vector into the bank encoders (bank encode stage)
+     - 1,624
+     - 577
+     - 0
+     - 577
+   * - Trie access cycle (rank popcount, base add, address mux to 16 macro
+       address pins)
+     - 554
+     - 1,618
+     - 536
+     - 1,082
+   * - Root epoch select and root decode
+     - 865
+     - 1,349
+     - 0
+     - 1,349
+   * - Counter bypass (read slot decode, forward select)
+     - 369
+     - 1,817
+     - 966
+     - 851
+   * - Register window read mux
+     - 1,761
+     - 449
+     - 0
+     - 449
+   * - Bank operand load (assembly stage, to the bank pins)
+     - 768
+     - 205
+     - 0
+     - 205
+   * - Bank compare stage
+     - 587
+     - 1,616
+     - 998
+     - 618
+   * - Bank entry write
+     - 482
+     - 629
+     - 0
+     - 629
+   * - Cross-bank encode stage
+     - 1,647
+     - 566
+     - 0
+     - 566
+
+The bank encode row adds the bank model's clock to ``hits_o`` delay (91 ps)
+to the 486 ps that OpenSTA reports from ``hits_o`` to the encoder registers.
+The model carries the clock gate latency of the bank (488 ps) on its clock
+pin, and OpenSTA subtracts it from the output arcs while the top-level clock is
+ideal, so the summary itself shows this path 488 ps too short.
+
+In the compare stage the key's epoch register drives 641 pins in the 128
+entries (580 fF), which takes 1.0 ns before placement. Every bank stage holds
+less than 1.1 ns of logic, so the banks keep one cycle per stage. The write
+data of a rule reaches its entries through a register in each bank, loaded at
+the assembly step, so that the slot bus drives 16 bank registers instead of
+2,048 entries.
