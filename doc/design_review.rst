@@ -156,3 +156,44 @@ One finding was checked and is not a fault. The counter memory was read as one
 port, but the ASAP7 register-file macro has separate read and write clocks,
 addresses and enables in its Liberty and LEF views. The project's own
 simulation model follows those views.
+
+Rule write path
+---------------
+
+The rule write path was changed after the first full-size synthesis, whose
+worst path ran from one slot bus flop into all 2,048 rule entries. Each bank
+now registers a rule slot one step ahead, at the assembly step, and writes its
+entry at the compare step as before. The retire strobe is registered in each
+bank too, so the rule entries take the retire copy one cycle after the other
+tables. Key latency and the latency split are unchanged. The change was
+reviewed in the same way, from the requirements and the changed plan only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R18
+     - A rule WRITE that starts during a drain (an engine fault) is written
+       about 38 cycles later and then overwritten by the retire copy a cycle
+       after the strobe. The write and the strobe never meet in one cycle,
+       so a check on that cycle alone stays silent.
+     - minor
+     - No fix in the bank. The engine pops no command during a drain and
+       starts a FLIP only with no slot held, and each bank checks that an
+       entry write and the retire copy never meet.
+     - Assertions ``NoPopInDrain_A`` and ``FlipWhenIdle_A`` (update engine),
+       ``WriteNotRetire_A`` (bank), in every test
+   * - R19
+     - A valid-bit READ of a rule is still served at the compare step from
+       the slot bus index, which fans out to all 2,048 entries' valid bits
+       and back through a 2,048-to-1 select in one cycle, the broadcast that
+       the change removed for writes.
+     - minor
+     - Not fixed. Registering the read index in the bank, as for a write,
+       and selecting across banks one cycle later would remove it.
+     - Listed in the known issues, ``make synth`` named paths
