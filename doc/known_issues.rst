@@ -14,51 +14,68 @@ Targets and checks
 
    * - Item
      - Status and reason
-   * - Full-size synthesis and timing (``make synth``)
-     - Missed: the full-size design has not been synthesized to a netlist, so
-       no cell count or slack of the whole block exists yet. Two attempts
-       were made with ``make synth``. The flat synthesis sat in Yosys's
-       ``share`` pass for over 40 minutes and was stopped (peak memory 5.6 GB).
-       With ``SYNTH_HIERARCHICAL = 1`` the run passed ``share`` but then maps
-       each of the 2,048 rule entries as its own module, at about 25 modules
-       a minute, and had not finished after about 100 minutes. The best
-       figures are the unit runs of ``make synth-unit`` in the README, which
-       all meet 2,222 ps. Keeping each bank as one module that is mapped once
-       for all 16 instances should bring the run within an hour.
+   * - Full-size timing at 450 MHz (``make synth``)
+     - Missed after two attempts. ``make synth`` now ends with a netlist of
+       the whole default build (4,153,122 cells) and a timing report, but the
+       worst register-to-register slack is -4,036 ps at 2,222 ps, before
+       placement. The ten worst paths start at the slot bus register of the
+       update engine. One inverter drives each slot bus data bit to 173
+       loads (703 fF, mostly trie macro write-data pins) and takes 4.5 ns
+       unbuffered, and the one AND-OR gate behind it takes 1.6 ns on that
+       slow edge. The first attempt showed -34,590 ps on the same bus, which
+       then drove every one of the 2,048 rule entries; the bank update
+       registers removed that load. The remaining fix is in the update
+       engine: hold the slot bus data in a clock-gated register without the
+       recirculating hold mux, with a copy per group of tables. A multicycle
+       exception for the bus was tried and not kept, because the hold mux
+       feeds the same net (-3,663 ps). Every other named path meets, the
+       tightest being the counter bypass at +369 ps.
+   * - Bank timing model in ``make synth``
+     - The flat netlist needs more than 12 GB in OpenSTA, so the bank is
+       timed alone and stands in the top-level run as a timing model. The
+       model carries the bank's clock gate latency (488 ps) on its clock
+       pin, and OpenSTA subtracts it from the output arcs while the top-level
+       clock is ideal, so the top-level run shows paths out of a bank 488 ps
+       short. The bank-encode figure in the verification guide is corrected
+       by hand.
+   * - Rule valid-bit READ path
+     - A READ of RULE_VALID is still served at the compare step from the
+       slot bus index, which fans out to the valid bits of all 2,048 entries
+       and back through a 2,048-to-1 select in one cycle (design review
+       R19). Not fixed and not yet timed as a named path.
    * - Timing margin of the trie stages
-     - Unit synthesis (ORFS Yosys and OpenSTA, slow corner, before
-       placement) meets 2,222 ps in every unit, but three paths hold more
-       than the 1.1 ns of logic that the architecture allows per stage: the
-       trie data cycle (about 1.23 ns after the SRAM's clock-to-output), the
-       trie access cycle (about 1.15 ns plus the fan-out to 16 macro address
-       pins) and the root epoch select (about 1.19 ns). They must be
-       checked again after placement.
+     - ``make synth-unit`` (slow corner, before placement) shows the trie
+       data cycle at 1.01 ns after the SRAM clock-to-output, or 1.13 ns
+       counted from the row-select flop, which drives 1,024 row-mux inputs.
+       The access cycle holds 0.80 ns of logic plus about 530 ps for one gate
+       driving the address pins of 16 macros. After clock tree synthesis of
+       the 256-word stage in ``make pnr``, the access path met with +22.1 ps,
+       with about 1.08 ns of logic and 640 ps of buffers. The margin must be
+       checked again on a routed full-size stage.
    * - Layout (``make pnr``)
-     - Not built. It is a release step outside the per-landing CI.
-   * - Coverage (``make coverage``)
-     - Measured by ``make coverage`` (run with ``--no-build`` on builds made
-       by hand with the script's own Verilator command) over 12 top-level
-       tests in each build: 100.0 % of lines (403 of 403) and 98.8 % of
-       branches (247 of 250), with no exclusion. Two of 15 cover points were
-       never hit: ``PushPopFull`` (``cay_fifo``, a push and a pop on a full
-       FIFO) and ``ReadPushMeetsSet_C`` (``cay_reg_window``, a READ pushed in
-       the cycle its predecessor's data is captured), so the check fails. The
-       uncovered branch arms are the held B and R responses of the window
-       (the top-level testbench keeps ``bready`` and ``rready`` high) and the
-       operand register's idle arm under ``test_en_i``. Coverage is not yet in
-       CI, because each of its two builds took over 30 minutes on a shared
-       machine, and the script's build step has not been run end to end.
-   * - CI run time
-     - ``.ci/run`` takes longer than the ten minutes it aims at, because the
-       top-level testbench of the full design takes several minutes to
-       compile and every mutant builds its own testbench. On this 8-core machine
-       the steps took 85 s (lint), 1,565 s (test), 116 s (elab), 122 s
-       (formal) and 1,582 s (mutants), about 58 minutes in all.
-   * - Mutants M04 and M21
-     - Waived in ``dv/mutants/waivers.tsv`` as equivalent. Each changes the
-       reset value of a flop that reaches no output (M04 feeds only an
-       assertion, M21 is masked by a valid bit that resets to zero). The
-       argument is written down, not proved with eqy.
+     - Missed. ``cay_trie_stage`` at 256 words did not complete global
+       routing (8,210 congestion overflows at 35 % utilization). Its first
+       attempt stopped in clock tree synthesis at the buffer limit with
+       -235 ps hold at the macro write-data pins, which the port delays now
+       counted from a flop's clock pin remove. ``cay_port_range`` at full
+       size passed clock tree synthesis with every slack positive at both
+       corners (lowest +28.0 ps, hold at BC) and was stopped in detailed
+       routing at 867 violations. The rule bank (8 entries), key front end,
+       update engine and register window were not run. ``cay_resolve`` is
+       fixed in size by the rule count and is not in the unit set. No
+       release is claimed.
+   * - Gate-level top-level test (``make gate-test``)
+     - Not run. The netlist of the reduced smallest build (276,609 cells,
+       ``make gate``) was built, but the Verilator build of it was not
+       started. The top-level testbench places rules over all 2,048 indices,
+       so on a netlist with two rules per bank only ``first_keys`` can run.
+       ``make gate-reset`` passes.
+   * - Init done registered twice
+     - Not folded. The register window delays init done by one cycle to open
+       its ports, and the key front end's ready register plans key ready from
+       init done, slots and credits. Sharing one register needs a new
+       connection at the top and a new proof of both units' reset
+       properties.
    * - Whole-block drain bound
      - The drain bound of 44 + 64 + 1 cycles is checked in simulation
        (``acl_flip_stall``) and in the protocol model, but the formal proof
@@ -78,20 +95,41 @@ Test infrastructure
 
    * - Item
      - Status and reason
-   * - Host model, prefix-set changes near capacity
-     - When the prefix set changes, the host copies the whole trie into free
-       words, so such an update is rejected above about 4,000 prefixes per
-       direction. A re-encode of an unchanged prefix set is done in place and
-       works at any size.
-   * - Host model, rule changes
-     - Rules are placed by their raw index, so a change to anything but a
-       rule's prefixes is made as a delete in one update and an add in a
-       later one.
+   * - Prefix changes at capacity
+     - Prefixes are added and deleted in place and labels stay stable. On
+       all four 8,192-prefix shapes every single-prefix change committed
+       (``host_model``, 60 per shape, and the ``acl_churn_*`` tests, 30 per
+       shape in each build). This relies on the host leaving 256 words free
+       in each stage at the initial load. Packed full, the clustered shape
+       (stages 3 to 5 at 1,024 of 1,024 words) rejected most changes, and
+       with 128 words left free it rejected 35 of 200, because a block of 45
+       to 57 nodes found no free run. The limit is the host's placement, not
+       the hardware: the shape needs about 4,020 of 15,360 words.
+   * - Rule changes at 2,040 of 2,048 entries
+     - A modify or move needs an entry free in the current epoch with no
+       overlapping rule between it and the rule's place. ``acl_rule_churn``
+       rejected 19 of 200 changes (default build) and 59 of 200 (smallest
+       build), and ``host_model`` 195 of 300 with heavily overlapping rules.
+       The limit is the hardware's structure (priority is the index), made
+       worse by the host's placement, which never moves neighbouring rules
+       over several updates to bring a free entry closer.
+   * - Long change tests
+     - The CI variants of the churn tests make 30 changes per shape. The
+       variants with 200 changes are in ``dv/tests/list_long.txt``, outside
+       CI (``python3 dv/run_tests.py --test-list dv/tests/list_long.txt``),
+       because each 8,192-prefix load takes 1.1 to 1.6 million cycles. Two
+       of the eight were run and passed (``acl_churn_clustered_min_long``,
+       ``acl_churn_host_per_64_min_long``).
    * - Capacity tests
      - Only the clustered shape fills the source trie to 8,192 prefixes. The
        other three shapes fill the destination trie, to keep the test time
        down. An initial load writes each trie word twice (next epoch, then
        the retire write), which doubles the load time.
+   * - Full command FIFO at the top
+     - A push and a pop on a full command FIFO cannot happen through the
+       ports, because the window drops a command write while FIFO_FREE is
+       zero. The cover point ``PushPopFull`` is hit by the directed cases of
+       the ``wrappers`` test, which ``make coverage`` counts.
    * - Verilator and SVA
      - Verilator 5.052 does not report a failure of a property whose
        antecedent spans several cycles and whose consequent is a top-level

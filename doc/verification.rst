@@ -207,7 +207,8 @@ Formal and protocol models
 
 ``make formal`` runs the SymbiYosys proofs described in ``formal.rst``.
 ``make model`` runs the Murphi models of the update protocol described in
-``protocol_model.rst``. Neither runs in CI.
+``protocol_model.rst``. ``make formal`` runs in CI, and ``make model`` does
+not.
 
 Mutants
 -------
@@ -219,13 +220,13 @@ test bugs. ``make mutants`` applies each one to a copy of the tree under
 ``build/mutants`` and runs its test there. A build failure or a wall-clock
 time-out does not count as a kill.
 
-In the last ``make mutants`` run, 28 of the 30 were killed and two were waived
-as equivalent in ``dv/mutants/waivers.tsv`` (M04 and M21, reset values of flops
-that reach no output). M13 and M14 sit in the resolve's branch without
-counters, which only the smallest build contains, so their test is
-``match_unit_min``. M11, which keeps read-back valid from ever rising,
+In the last ``make mutants`` run, 28 of the 30 were killed and the other two
+(M04 and M21, reset values of flops that reach no output) were proved
+equivalent with eqy, so none is waived. M13 and M14 sit in the resolve's
+branch without counters, which only the smallest build contains, so their test
+is ``match_unit_min``. M11, which keeps read-back valid from ever rising,
 survived ``acl_reg_access`` at first. That test now reads a table back and
-follows read-back valid, and kills it.
+follows read-back valid, and kills it. M12 is caught by ``formal_sim``.
 
 Continuous integration
 ----------------------

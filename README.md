@@ -47,6 +47,9 @@ make-before-break updates through two epochs. The label encoding follows
 - Build options: `SrcTrieEn`, `PortRangeEn` and `CountersEn` remove the source
   trie, the range encoder and the counters. The smallest build removes all
   three and runs the same suite.
+- Size parameters for layout runs only: `Banks`, `BankRules`, `TrieWords` and
+  `TrieResults` build fewer banks, fewer rules per bank and smaller trie
+  memories with the same ports and register map.
 
 ## Layout
 
@@ -65,24 +68,30 @@ make-before-break updates through two epochs. The label encoding follows
 
 ## Running
 
-The test command is `bash .ci/run`. It checks the tools and runs `make lint`,
-`make test`, `make elab`, `make formal` and `make mutants`. Each target can also
-be run alone:
+The test command is `bash .ci/run`. It checks the tools, then runs `make test`
+and `make coverage` on every core, with `make lint`, `make elab`, `make formal`
+and `make mutants` beside them at a lower priority, and prints each step's
+time. Each target can also be run alone:
 
 | Target | What it does |
 |--------|--------------|
 | `make lint` | Verilator `-Wall` and slang on the default, smallest and macro builds |
-| `make test` | Every test of `dv/tests/list.txt` under Verilator, assertions on |
+| `make test` | Every test of `dv/tests/list.txt` under Verilator, assertions on, with coverage counters in the top-level and wrappers testbenches |
 | `make elab` | Yosys elaboration, checks for latches, loops and drivers |
-| `make coverage` | Line, branch and cover-point coverage of the top-level tests (outside CI) |
+| `make coverage` | Line, branch and cover-point coverage of the top-level and wrappers tests, from the data of `make test` when run after it |
 | `make formal` | SymbiYosys proofs |
-| `make mutants` | The mutant table against its tests |
-| `make model` | Murphi protocol models (needs the `rumur` package) |
-| `make synth` | ORFS synthesis for ASAP7 and timing at the slow corner |
+| `make mutants` | The mutant table against its tests, and eqy proofs of the two equivalent mutants |
+| `make model` | Murphi protocol models (needs the `rumur` package), outside CI |
+| `make synth` | ORFS synthesis of the full default build for ASAP7 and timing at the slow corner, outside CI |
 | `make synth-unit UNIT=<module>` | The same for one unit at full size |
+| `make pnr` | ORFS layout of the units of `syn/units.mk`, one at a time, and the pass check `syn/check_pnr.py`, outside CI |
+| `make gate-reset`, `make gate-test` | Gate-level checks of a reduced smallest build: reset from X in Icarus, and one top-level test under Verilator, outside CI |
+
+The long variants of the change tests, with 200 changes per shape, run with
+`python3 dv/run_tests.py --test-list dv/tests/list_long.txt`, outside CI.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-OpenROAD flow scripts in `$FLOW_HOME`, Python 3 and GCC.
+eqy, Icarus Verilog, OpenROAD flow scripts in `$FLOW_HOME`, Python 3 and GCC.
 
 ## Measured results
 
@@ -114,20 +123,46 @@ shapes, from `make test` (`host_model`), each also classified end to end by an
 | 8,192 random hosts in 32 /64s | 1 32 1021 1024 1024 1024 1024 1024 322 0 0 0 0 0 0 |
 | Hosts ::1 and ::2 in each of 4,096 /64s | 1 16 1024 1024 1024 1024 0 0 0 0 0 0 0 0 0 |
 
-Unit synthesis (`make synth-unit`, ORFS Yosys and OpenSTA for ASAP7 at the
-slow corner, before placement, 2,222 ps):
+Full-size synthesis (`make synth`, ORFS Yosys and OpenSTA for ASAP7 at the
+slow corner, before placement, 2,222 ps). No net is buffered before
+placement, so the worst path is the unbuffered fan-out of the slot bus, as
+`doc/known_issues.rst` explains:
 
-| Unit | Cells | Macros | Worst register-to-register slack |
-|------|-------|--------|----------------------------------|
-| `cay_trie_stage` (stage 1) | 16,639 | 16 | +803.8 ps |
-| `cay_tcam_bank` (one of 16) | 217,195 | 0 | +544.5 ps |
-| `cay_resolve` | 43,900 | 18 | +920.1 ps |
+| Figure | Value |
+|--------|-------|
+| Cells | 4,153,122 |
+| Flops | 706,870 |
+| Clock gates | 2,080 |
+| Macros | 480 `fakeram7_256x256`, 34 `fakeram7_2048x39`, 16 `fakeregfile_128x64` |
+| Area | 2.04 mm2, of which 1.44 mm2 in macros |
+| Worst slack, register to register | -4,036 ps (slot bus broadcast) |
+| Worst slack, input to register | +611 ps |
+| Worst slack, register to output | +1,327 ps |
+| Worst slack, input to output | +1,214 ps |
 
-The SRAM address of a trie stage is computed from the previous stage's
-registers (rank and chunk base add), so in a unit run it is an input path,
-timed against an assumed input delay of 444 ps: +166.6 ps for
-`cay_trie_stage`. It is timed register to register only in the whole-trie or
-whole-block run.
+The named paths and the logic delay of each bank stage (every one under
+1.1 ns) are in the timing section of `doc/verification.rst`.
+
+Layout (`make pnr`). The block is far past 40,000 cells (each of the 30 trie
+stages alone is about 20,000), so `make pnr` lays out units one at a time at
+the sizes of `syn/units.mk`, from one `syn/config.mk` and one
+`syn/cay_acl.sdc`. A trie stage is laid out with 256 words, one row of four
+256 x 256 macros instead of four rows, because its logic is the same at every
+depth but the row select. A rule bank is laid out with 8 of its 128 entries,
+which are all alike. The key front end, update engine, register window and
+port range encoder are laid out at full size. No unit has passed yet:
+
+| Unit | Size | Result | Measured by |
+|------|------|--------|-------------|
+| `cay_trie_stage` | 256 words, 4 macros, 8,824 cells | global routing not completed (8,210 overflows); after clock tree synthesis setup +22.1 ps (WC), hold +16.6 ps (WC), 0.0 ps (BC) | `make pnr-cay_trie_stage` |
+| `cay_port_range` | full size, 10,505 cells | stopped in detailed routing at 867 violations; after clock tree synthesis every slack positive at both corners, lowest +28.0 ps | `make pnr-cay_port_range` |
+| `cay_tcam_bank`, `cay_key_frontend`, `cay_update_engine`, `cay_reg_window` | see `syn/units.mk` | not run | |
+
+Gate level (`make gate-reset`): the netlist of the smallest build with 256
+trie words, 2,048 results and two rules per bank (276,609 cells), started
+from X in Icarus with the ASAP7 cell models, leaves reset with every control
+output known. The top-level test on that netlist (`make gate-test`) has not
+been run. Release 1.0 is not claimed.
 
 Open points, failed targets and checks that were not run are listed in
 `doc/known_issues.rst`.
