@@ -2,10 +2,10 @@
 
 # Read the unit from both trees, gold/ being the unmutated one
 [gold]
-read_slang -D SYNTHESIS --keep-hierarchy -I gold/rtl gold/rtl/cay_acl_pkg.sv gold/rtl/cay_counters.sv gold/rtl/cay_sram_1r1w.sv --top cay_counters
+read_slang -D SYNTHESIS --keep-hierarchy -I gold/rtl gold/rtl/cay_acl_pkg.sv gold/rtl/cay_counters.sv gold/rtl/cay_sram_1r1w.sv gold/rtl/cay_sram_array.sv --top cay_counters
 
 [gate]
-read_slang -D SYNTHESIS --keep-hierarchy -I rtl rtl/cay_acl_pkg.sv rtl/cay_counters.sv rtl/cay_sram_1r1w.sv --top cay_counters
+read_slang -D SYNTHESIS --keep-hierarchy -I rtl rtl/cay_acl_pkg.sv rtl/cay_counters.sv rtl/cay_sram_1r1w.sv rtl/cay_sram_array.sv --top cay_counters
 
 # Start every flop from its reset value and turn the asynchronous resets into
 # logic, so that a changed reset value is compared like any other. The memory

@@ -2,10 +2,10 @@
 
 # Read the unit from both trees, gold/ being the unmutated one
 [gold]
-read_slang -D SYNTHESIS --keep-hierarchy -I gold/rtl gold/rtl/cay_acl_pkg.sv gold/rtl/cay_trie_result.sv gold/rtl/cay_trie_rank.sv gold/rtl/cay_sram_sp.sv --top cay_trie_result
+read_slang -D SYNTHESIS --keep-hierarchy -I gold/rtl gold/rtl/cay_acl_pkg.sv gold/rtl/cay_trie_result.sv gold/rtl/cay_trie_rank.sv gold/rtl/cay_sram_sp.sv gold/rtl/cay_sram_array.sv --top cay_trie_result
 
 [gate]
-read_slang -D SYNTHESIS --keep-hierarchy -I rtl rtl/cay_acl_pkg.sv rtl/cay_trie_result.sv rtl/cay_trie_rank.sv rtl/cay_sram_sp.sv --top cay_trie_result
+read_slang -D SYNTHESIS --keep-hierarchy -I rtl rtl/cay_acl_pkg.sv rtl/cay_trie_result.sv rtl/cay_trie_rank.sv rtl/cay_sram_sp.sv rtl/cay_sram_array.sv --top cay_trie_result
 
 # Start every flop from its reset value and turn the asynchronous resets into
 # logic, so that a changed reset value is compared like any other. The SRAM
