@@ -8,7 +8,10 @@ the source trie, the port ranges and the counters are left out
 build option, so no line is excluded for being absent from one build. The
 macro-tiled SRAM wrappers (``CAY_USE_MACROS``) are not elaborated in either
 build and have no coverage points. The ``wrappers_macros`` and
-``trie_unit_macros`` tests of ``make test`` exercise them.
+``trie_unit_macros`` tests of ``make test`` exercise them. The wrappers
+testbench ``cay_wrappers_tb`` is counted too, because its directed FIFO cases
+push and pop a full FIFO in one cycle, which the window never allows at the
+top (a command write is dropped while FIFO_FREE is zero).
 
 ``make test`` builds ``cay_acl_tb`` once per build with ``--coverage-line`` and
 ``--coverage-user`` added to its usual flags, and every top-level test writes
@@ -26,7 +29,8 @@ Running coverage
 You run the measurement with ``make coverage``, which calls
 ``dv/coverage/run_coverage.py``. The script does the following:
 
-#. runs every ``cay_acl_tb`` test of ``dv/tests/list.txt`` through
+#. runs every ``cay_acl_tb`` and ``cay_wrappers_tb`` test of
+   ``dv/tests/list.txt`` through
    ``dv/run_tests.py``, which builds the two testbenches if they are out of
    date,
 #. takes the data file of every test that passed, and counts a test that
@@ -71,9 +75,9 @@ Result
 ------
 
 The figures below were printed by ``make coverage COVERAGE_ARGS=--reuse`` in
-a run of ``.ci/run`` on a clean clone, over the data of all 33 ``cay_acl_tb``
-tests of ``make test`` (18 in the default build and 15 in the smallest build),
-which all passed. The merge and the report took 2 s.
+a run of ``.ci/run`` on a clean clone, over the data of the 53 tests of
+``cay_acl_tb`` (both builds) and ``cay_wrappers_tb`` in ``make test``, which
+all passed. The merge and the report took 1 s.
 
 .. list-table::
    :header-rows: 1
@@ -81,20 +85,17 @@ which all passed. The merge and the report took 2 s.
    * - File
      - Lines
      - Branches
-   * - ``cay_reg_window.sv``
-     - 78 of 78
-     - 28 of 30 (93.3%)
    * - ``cay_tcam_bank.sv``
-     - 7 of 7
-     - 5 of 6 (83.3%)
-   * - The other 20 files
-     - 318 of 318
-     - 214 of 214
+     - 11 of 11
+     - 8 of 10 (80.0%)
+   * - The other 21 files
+     - 439 of 439
+     - 234 of 234
    * - Total
-     - 403 of 403 (100.0%)
-     - 247 of 250 (98.8%)
+     - 450 of 450 (100.0%)
+     - 242 of 244 (99.2%)
 
-Both totals are above 90%. Three branch arms are not reached:
+Both totals are above 90%. Two branch arms are not reached:
 
 .. list-table::
    :header-rows: 1
@@ -102,30 +103,14 @@ Both totals are above 90%. Three branch arms are not reached:
    * - Place
      - Arm
      - Test that would reach it
-   * - ``cay_reg_window.sv`` line 241
-     - ``bvalid_q`` held while ``s_axi_bready_i`` is low
-     - A top-level test whose AXI master drops ``bready``
-   * - ``cay_reg_window.sv`` line 347
-     - ``rvalid_q`` held while ``s_axi_rready_i`` is low
-     - A top-level test whose AXI master drops ``rready``
-   * - ``cay_tcam_bank.sv`` line 66
+   * - ``cay_tcam_bank.sv`` line 85
      - Operand clock running with ``load_i`` low
      - None in the suite. The arm runs only with ``test_en_i`` asserted,
        which the top-level testbench ties low.
+   * - ``cay_tcam_bank.sv`` line 102
+     - Update clock running with ``request_i`` low
+     - None in the suite, for the same reason.
 
-Two of the 15 cover points are not hit, so the run fails its cover point
-check (2 passed, 1 failed):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cover point
-     - Condition
-     - Test that would reach it
-   * - ``PushPopFull`` (``cay_fifo.sv`` line 111)
-     - Push and pop in one cycle on a full FIFO
-     - A top-level test that keeps the command FIFO full while the engine
-       pops
-   * - ``ReadPushMeetsSet_C`` (``cay_reg_window.sv`` line 384)
-     - A READ command pushed in the cycle that the read-back capture sets
-     - Back-to-back READ commands written without waiting for the capture
+Every one of the 15 cover points is hit. ``ReadPushMeetsSet_C`` is reached by
+``acl_axi_readback_meet`` and ``PushPopFull`` by the directed cases of the
+``wrappers`` test.

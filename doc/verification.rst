@@ -263,59 +263,51 @@ asynchronous resets turned into logic, so that a changed reset value is
 compared like any other value. M04 and M21 are proved equivalent this way. A
 proof that eqy cannot close fails the step, as does a surviving mutant.
 
-The table gives the step times of one run of ``.ci/run`` on a clean clone
-with all 8 cores, next to the earlier serial script. The machine was shared
-with other builds, a synthesis and a timing run, at a load average of 24 to 36
-and with its swap full for part of the run, so the times show the shape of the
-run more than its length. Every step but ``make coverage`` passed, which
-failed only on the two cover points that no test hits yet (``coverage.rst``).
+The table gives the step times of the last run of ``.ci/run`` on a clean clone
+with all 8 cores, next to the earlier serial script, at a load average of 4 to
+16 with little other work on the machine. ``make test`` ran beside the chain
+of lint, elab, formal and mutants. ``make mutants`` failed in that run on the
+two eqy proofs, whose file lists lacked the shared SRAM array module. With the
+lists fixed, ``python3 dv/mutants/run.py --ids M04 M21`` proves both
+equivalent in 10 s.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Serial script, 8 cores
-     - This script, 8 cores, load 24 to 36
+     - This script, 8 cores
    * - ``make lint``
      - 85 s
-     - 507 s
-   * - ``make test``
-     - 1,565 s
-     - 2,919 s
+     - 59 s
+   * - ``make test`` (64 tests)
+     - 1,565 s (46 tests)
+     - 2,200 s
    * - ``make elab``
      - 116 s
-     - 1,616 s
+     - 112 s
    * - ``make coverage``
      - not in CI
-     - 3 s, on the data of ``make test``
+     - 1 s, on the data of ``make test``
    * - ``make formal``
      - 122 s
-     - 164 s
+     - 51 s
    * - ``make mutants``
      - 1,582 s
-     - 1,338 s
+     - 1,849 s
    * - Whole run
      - about 58 minutes
-     - 3,625 s
+     - 2,201 s
 
-The run used 109 minutes of user and 31 minutes of system CPU time, about
-18 minutes of all 8 cores. Its length was set by the low-priority steps, whose
-elaboration alone took 27 minutes while the swap was full. ``make mutants``
-passed with 28 mutants killed and M04 and M21 proved equivalent. In that run
-the unit testbenches were still built before the first top-level test
-started. The runner now ranks each unit build by its own time and its longest
-test, so the capacity and re-encode tests start as soon as ``cay_acl_tb`` is
-built.
+The whole run missed the half hour that CI aims at by about 7 minutes. The
+length is set by ``make test``, whose twelve change tests at capacity each
+load an 8,192-prefix trie (1.1 to 1.6 million cycles) and took 572 s to
+1,160 s each beside the mutants. The test wall times of that run add up to
+12,864 s and the mutant times to 6,839 s, each mutant on two cores, so a run on
+two cores needs several hours of work at that load and would not fit the
+two-hour limit of CI. A run on two cores (``taskset -c 0,1``) was started and
+its figures are in ``known_issues.rst``.
 
-In that run each build of ``cay_acl_tb`` took 732 s (smallest) and 796 s
-(default) on four cores each, against 1,506 s and 1,551 s on one core each
-for the serial script at a load of about 20. The file that holds the top-level
-test sequences compiled in 167 s at ``-O0`` and had not finished after 23
-minutes at ``-O1``. The longest test, ``acl_capacity_clustered``, took 745 s,
-so ``make test`` cannot end sooner than about 26 minutes after it starts on a
-machine this loaded. A run on two cores (``taskset -c 0,1``) was started
-beside it and stopped after 27 minutes, when the swap filled. By then it had
-passed ``make lint`` in 467 s and built the default ``cay_acl_tb`` in 826 s.
 
 Timing
 ------

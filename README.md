@@ -105,23 +105,28 @@ Figures from `make test` are printed by the named test in its log under
 | Latency from key to result | exactly 44 cycles | 44 for all 39,104 results checked | `make test`, `acl_throughput` |
 | Banks compared per lookup, 8 classes over 16 banks | at most 3.0 | 1.907 | `make test`, `acl_banks` |
 | Re-encode of 1,000 referenced prefixes, 2,048 rules, full-rate keys | no key lost, stalled or misclassified | 179,434 keys in 183,420 cycles with 3,986 slots, none misclassified | `make test`, `acl_reencode` |
+| Single-prefix deletes and adds near 8,192 prefixes, four shapes, full-rate keys, sink backpressure | every change commits, no key misclassified | 30 of 30 committed per shape in each build, none misclassified | `make test`, `acl_churn_*` |
+| Re-encode of 1,000 prefixes on a trie filled to 8,192 | no key lost, stalled or misclassified | 101,278 keys in 103,527 cycles with 2,249 slots, none misclassified | `make test`, `acl_reencode_full` |
+| Rule modifications and moves at 2,040 of 2,048 rules | no key misclassified | 79 modified, 102 moved, 19 rejected before writing (no free index keeps the order) | `make test`, `acl_rule_churn` |
 | Encoder example, maximum label length (basic, exclusive, adaptive) | 7, 6, 4 | 7, 6, 4 | `make test`, `host_model` |
-| Tests | all pass | 46 passed, 0 failed | `make test` |
+| Tests | all pass | 64 passed, 0 failed | `make test` in `.ci/run` |
 | Formal proofs | all pass | 5 of 5 unbounded proofs pass | `make formal` |
-| Coverage of the top-level tests | 90 % of lines and branches, every cover point | 100.0 % lines, 98.8 % branches, 13 of 15 cover points | `make coverage` (outside CI) |
-| Mutants | every one killed, at most two waived | 28 killed, 2 waived as equivalent (M04, M21) | `make mutants` |
-| Synthesis, full size | 450 MHz at the slow corner | not reached, see `doc/known_issues.rst` | `make synth` |
+| Coverage of the top-level and wrappers tests | 90 % of lines and branches, every cover point | 100.0 % lines (450 of 450), 99.2 % branches (242 of 244), 15 of 15 cover points | `make coverage` in `.ci/run` |
+| Mutants | every one killed, at most two waived | 28 killed, 2 proved equivalent by eqy (M04, M21), none waived | `make mutants` |
+| Synthesis, full size | 450 MHz at the slow corner | -4,036 ps worst slack before placement, missed (see below) | `make synth` |
+| CI run time, 8 cores | about half an hour | 2,201 s, missed | `.ci/run` |
 
 Trie words used per stage (stages 1 to 15) by the four 8,192-prefix capacity
 shapes, from `make test` (`host_model`), each also classified end to end by an
-`acl_capacity_*` test:
+`acl_capacity_*` test. The host leaves 256 words free in each stage for later
+changes while the set still fits:
 
 | Shape | Words per stage 1 to 15 |
 |-------|-------------------------|
-| Clustered prefixes | 1 16 1018 1024 1024 843 51 0 0 0 0 0 0 0 0 |
-| One /128 host in each of 8,192 /64s | 1 32 1024 1024 0 0 0 0 0 0 0 0 0 0 0 |
-| 8,192 random hosts in 32 /64s | 1 32 1021 1024 1024 1024 1024 1024 322 0 0 0 0 0 0 |
-| Hosts ::1 and ::2 in each of 4,096 /64s | 1 16 1024 1024 1024 1024 0 0 0 0 0 0 0 0 0 |
+| Clustered prefixes | 1 16 762 768 768 768 768 125 0 0 0 0 0 0 0 |
+| One /128 host in each of 8,192 /64s | 1 32 768 768 512 0 0 0 0 0 0 0 0 0 0 |
+| 8,192 random hosts in 32 /64s | 1 32 766 768 768 768 768 768 768 768 363 0 0 0 0 |
+| Hosts ::1 and ::2 in each of 4,096 /64s | 1 16 768 768 768 768 768 256 0 0 0 0 0 0 0 |
 
 Full-size synthesis (`make synth`, ORFS Yosys and OpenSTA for ASAP7 at the
 slow corner, before placement, 2,222 ps). No net is buffered before
