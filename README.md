@@ -62,8 +62,9 @@ make-before-break updates through two epochs. The label encoding follows
 | `dv/model/` | Murphi models of the update protocol |
 | `dv/mutants/` | Mutant table, its draw and run scripts |
 | `dv/macros/` | Simulation models of the ASAP7 memory macros |
+| `dv/gate/` | Gate-level reset check and netlist wrapper for the top-level testbench |
 | `doc/` | Interface specification, user guide, verification, design review, known issues |
-| `syn/` | ORFS configuration and constraints |
+| `syn/` | ORFS configuration, unit sizes for layout, constraints, timing and layout checks |
 | `sw/include/` | C register header |
 
 ## Running
