@@ -255,16 +255,16 @@ package cay_acl_pkg;
 
   // Bitmap node, one trie word
   typedef struct packed {
-    cay_word_kind_e                                   word_kind;
-    logic [2:0]                                       reserved;
-    logic [1:0]                                       valid;
-    logic [StageIndexWidth-1:0]                       depth;
-    logic [3:0]                                       skip;
-    logic [8*SkipBytesMax-1:0]                        skip_bytes;
-    cay_chunk_t [ChunkCount-1:0]                      chunk;
+    cay_word_kind_e                                    word_kind;
+    logic [2:0]                                        reserved;
+    logic [1:0]                                        valid;
+    logic [StageIndexWidth-1:0]                        depth;
+    logic [3:0]                                        skip;
+    logic [8*SkipBytesMax-1:0]                         skip_bytes;
+    cay_chunk_t [ChunkCount-1:0]                       chunk;
     logic [ResultChunkCount-1:0][ResultIndexWidth-1:0] result_base;
-    logic [ExternalBits-1:0]                          external;
-    logic [InternalBits-1:0]                          internal;
+    logic [ExternalBits-1:0]                           external;
+    logic [InternalBits-1:0]                           internal;
   } cay_trie_node_t;
 
   // Leaf record, four to a trie word
