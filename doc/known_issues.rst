@@ -76,6 +76,21 @@ Targets and checks
        init done, slots and credits. Sharing one register needs a new
        connection at the top and a new proof of both units' reset
        properties.
+   * - CI run time (``.ci/run``)
+     - Missed. The last run on 8 cores took 2,201 s against the half hour
+       that CI aims at, with ``make test`` (64 tests) the longest step at
+       2,200 s. The twelve change tests at capacity each load an 8,192-prefix
+       trie and took 572 s to 1,160 s each.
+   * - CI on two cores
+     - Not measured to the end. A run pinned to two cores (``taskset -c
+       0,1``) passed ``make lint`` in 369 s and built the two top-level
+       testbenches in 342 s and 238 s, and its first change tests took 490 s
+       and 578 s, two at a time. At that rate the test step alone needs about
+       an hour and the whole run about two and a quarter hours (an estimate
+       from the 8-core step times), so a two-core machine would likely pass
+       the two-hour limit of CI. Cutting the change tests' load time (each
+       8,192-prefix load is 1.1 to 1.6 million cycles of slot writes) and the
+       mutant builds is the open work.
    * - Whole-block drain bound
      - The drain bound of 44 + 64 + 1 cycles is checked in simulation
        (``acl_flip_stall``) and in the protocol model, but the formal proof
