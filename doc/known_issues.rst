@@ -53,17 +53,15 @@ Targets and checks
        with about 1.08 ns of logic and 640 ps of buffers. The margin must be
        checked again on a routed full-size stage.
    * - Layout (``make pnr``)
-     - Missed. ``cay_trie_stage`` at 256 words did not complete global
-       routing (8,210 congestion overflows at 35 % utilization). Its first
-       attempt stopped in clock tree synthesis at the buffer limit with
-       -235 ps hold at the macro write-data pins, which the port delays now
-       counted from a flop's clock pin remove. ``cay_port_range`` at full
-       size passed clock tree synthesis with every slack positive at both
-       corners (lowest +28.0 ps, hold at BC) and was stopped in detailed
-       routing at 867 violations. The rule bank (8 entries), key front end,
-       update engine and register window were not run. ``cay_resolve`` is
-       fixed in size by the rule count and is not in the unit set. No
-       release is claimed.
+     - Missed. ``cay_trie_stage`` at 256 words did not complete global routing
+       (8,210 congestion overflows at 35 % utilization). Its first attempt
+       stopped in clock tree synthesis at the buffer limit with -235 ps hold at
+       the macro write-data pins, which the port delays now counted from a
+       flop's clock pin remove. ``cay_port_range`` at full size passes (``make
+       pnr-cay_port_range``: every net routed, no DRC, lowest slack +28.5 ps,
+       hold at BC). The rule bank (8 entries), key front end, update engine and
+       register window were not run. ``cay_resolve`` is fixed in size by the
+       rule count and is not in the unit set. No release is claimed.
    * - Gate-level top-level test (``make gate-test``)
      - Not run. The netlist of the reduced smallest build (276,609 cells,
        ``make gate``) was built, but the Verilator build of it was not

@@ -156,12 +156,12 @@ the sizes of `syn/units.mk`, from one `syn/config.mk` and one
 256 x 256 macros instead of four rows, because its logic is the same at every
 depth but the row select. A rule bank is laid out with 8 of its 128 entries,
 which are all alike. The key front end, update engine, register window and
-port range encoder are laid out at full size. No unit has passed yet:
+port range encoder are laid out at full size. One unit has passed so far:
 
 | Unit | Size | Result | Measured by |
 |------|------|--------|-------------|
 | `cay_trie_stage` | 256 words, 4 macros, 8,824 cells | global routing not completed (8,210 overflows); after clock tree synthesis setup +22.1 ps (WC), hold +16.6 ps (WC), 0.0 ps (BC) | `make pnr-cay_trie_stage` |
-| `cay_port_range` | full size, 10,505 cells | stopped in detailed routing at 867 violations; after clock tree synthesis every slack positive at both corners, lowest +28.0 ps | `make pnr-cay_port_range` |
+| `cay_port_range` | full size, 11,790 cells, 1,398 um2 at 47 % | passed: 11,205 nets routed, none unrouted, 0 DRC; setup +844.1 ps (WC), +1,308.4 ps (BC); hold +64.1 ps (WC), +28.5 ps (BC); recovery +1,177.0 ps and removal +52.9 ps (WC); 33 minutes, 3.7 GB | `make pnr-cay_port_range` |
 | `cay_tcam_bank`, `cay_key_frontend`, `cay_update_engine`, `cay_reg_window` | see `syn/units.mk` | not run | |
 
 Gate level (`make gate-reset`): the netlist of the smallest build with 256
