@@ -63,11 +63,13 @@ Targets and checks
        register window were not run. ``cay_resolve`` is fixed in size by the
        rule count and is not in the unit set. No release is claimed.
    * - Gate-level top-level test (``make gate-test``)
-     - Not run. The netlist of the reduced smallest build (276,609 cells,
-       ``make gate``) was built, but the Verilator build of it was not
-       started. The top-level testbench places rules over all 2,048 indices,
-       so on a netlist with two rules per bank only ``first_keys`` can run.
-       ``make gate-reset`` passes.
+     - Not completed. The netlist of the reduced smallest build (276,609 cells,
+       ``make gate``) was made from the RTL before the trie timing and bank
+       update register changes. Its Verilator build took 47 minutes, and the
+       ``first_keys`` test on it ran for over 20 minutes without ending and was
+       stopped. The top-level testbench places rules over all 2,048 indices, so
+       on a netlist with two rules per bank only ``first_keys`` can run. ``make
+       gate-reset`` passes on the same netlist.
    * - Init done registered twice
      - Not folded. The register window delays init done by one cycle to open
        its ports, and the key front end's ready register plans key ready from
@@ -80,15 +82,16 @@ Targets and checks
        2,200 s. The twelve change tests at capacity each load an 8,192-prefix
        trie and took 572 s to 1,160 s each.
    * - CI on two cores
-     - Not measured to the end. A run pinned to two cores (``taskset -c
-       0,1``) passed ``make lint`` in 369 s and built the two top-level
-       testbenches in 342 s and 238 s, and its first change tests took 490 s
-       and 578 s, two at a time. At that rate the test step alone needs about
-       an hour and the whole run about two and a quarter hours (an estimate
-       from the 8-core step times), so a two-core machine would likely pass
-       the two-hour limit of CI. Cutting the change tests' load time (each
-       8,192-prefix load is 1.1 to 1.6 million cycles of slot writes) and the
-       mutant builds is the open work.
+     - Not measured to the end. A run of ``.ci/run`` pinned to two cores
+       (``taskset -c 0,1``) was stopped after 68 minutes, before
+       it ended. By then it had passed ``make lint`` (369 s), ``make elab``
+       (1,236 s) and ``make formal`` (746 s), built both top-level testbenches
+       (342 s and 238 s), run 12 of the 64 tests (the change, re-encode and
+       capacity tests, 292 s to 756 s each, two at a time) and 7 of the 30
+       mutants. A two-core machine would therefore likely pass the two-hour
+       limit of CI. Cutting the change tests' load time (each 8,192-prefix load
+       is 1.1 to 1.6 million cycles of slot writes) and the mutant builds is
+       the open work.
    * - Whole-block drain bound
      - The drain bound of 44 + 64 + 1 cycles is checked in simulation
        (``acl_flip_stall``) and in the protocol model, but the formal proof

@@ -165,10 +165,11 @@ port range encoder are laid out at full size. One unit has passed so far:
 | `cay_tcam_bank`, `cay_key_frontend`, `cay_update_engine`, `cay_reg_window` | see `syn/units.mk` | not run | |
 
 Gate level (`make gate-reset`): the netlist of the smallest build with 256
-trie words, 2,048 results and two rules per bank (276,609 cells), started
-from X in Icarus with the ASAP7 cell models, leaves reset with every control
-output known. The top-level test on that netlist (`make gate-test`) has not
-been run. Release 1.0 is not claimed.
+trie words, 2,048 results and two rules per bank (276,609 cells, made from the
+RTL before the trie timing and bank update register changes), started from X
+in Icarus with the ASAP7 cell models, leaves reset with every control output
+known. The top-level test on that netlist (`make gate-test`) built but did not
+end within 20 minutes. Release 1.0 is not claimed.
 
 Open points, failed targets and checks that were not run are listed in
 `doc/known_issues.rst`.
