@@ -59,9 +59,11 @@ Targets and checks
        the macro write-data pins, which the port delays now counted from a
        flop's clock pin remove. ``cay_port_range`` at full size passes (``make
        pnr-cay_port_range``: every net routed, no DRC, lowest slack +28.5 ps,
-       hold at BC). The rule bank (8 entries), key front end, update engine and
-       register window were not run. ``cay_resolve`` is fixed in size by the
-       rule count and is not in the unit set. No release is claimed.
+       hold at BC). The rule bank with 8 entries was stopped in detailed
+       routing (5,159 violations at 30 % of the first pass, after 40 minutes),
+       and the key front end, update engine and register window were not run.
+       ``cay_resolve`` is fixed in size by the rule count and is not in the
+       unit set. No release is claimed.
    * - Gate-level top-level test (``make gate-test``)
      - Not completed. The netlist of the reduced smallest build (276,609 cells,
        ``make gate``) was made from the RTL before the trie timing and bank

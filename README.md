@@ -162,7 +162,8 @@ port range encoder are laid out at full size. One unit has passed so far:
 |------|------|--------|-------------|
 | `cay_trie_stage` | 256 words, 4 macros, 8,824 cells | global routing not completed (8,210 overflows); after clock tree synthesis setup +22.1 ps (WC), hold +16.6 ps (WC), 0.0 ps (BC) | `make pnr-cay_trie_stage` |
 | `cay_port_range` | full size, 11,790 cells, 1,398 um2 at 47 % | passed: 11,205 nets routed, none unrouted, 0 DRC; setup +844.1 ps (WC), +1,308.4 ps (BC); hold +64.1 ps (WC), +28.5 ps (BC); recovery +1,177.0 ps and removal +52.9 ps (WC); 33 minutes, 3.7 GB | `make pnr-cay_port_range` |
-| `cay_tcam_bank`, `cay_key_frontend`, `cay_update_engine`, `cay_reg_window` | see `syn/units.mk` | not run | |
+| `cay_tcam_bank` | 8 of 128 entries, 2,299 um2 at 50 % | stopped in detailed routing at 5,159 violations | `make pnr-cay_tcam_bank` |
+| `cay_key_frontend`, `cay_update_engine`, `cay_reg_window` | full size | not run | |
 
 Gate level (`make gate-reset`): the netlist of the smallest build with 256
 trie words, 2,048 results and two rules per bank (276,609 cells, made from the
