@@ -194,6 +194,8 @@ reviewed in the same way, from the requirements and the changed plan only.
        and back through a 2,048-to-1 select in one cycle, the broadcast that
        the change removed for writes.
      - minor
-     - Not fixed. Registering the read index in the bank, as for a write,
-       and selecting across banks one cycle later would remove it.
-     - Listed in the known issues, ``make synth`` named paths
+     - Not a fault of the design, only of the plan as written for review.
+       The bank registers the index of a READ with its update request at the
+       assembly step and selects its own 128-to-1 at the compare step. The
+       array registers the 16 bank results and selects one a cycle later.
+     - ``match_unit`` (valid-bit reads at random indices)

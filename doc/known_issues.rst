@@ -38,11 +38,6 @@ Targets and checks
        clock is ideal, so the top-level run shows paths out of a bank 488 ps
        short. The bank-encode figure in the verification guide is corrected
        by hand.
-   * - Rule valid-bit READ path
-     - A READ of RULE_VALID is still served at the compare step from the
-       slot bus index, which fans out to the valid bits of all 2,048 entries
-       and back through a 2,048-to-1 select in one cycle (design review
-       R19). Not fixed and not yet timed as a named path.
    * - Timing margin of the trie stages
      - ``make synth-unit`` (slow corner, before placement) shows the trie
        data cycle at 1.01 ns after the SRAM clock-to-output, or 1.13 ns
