@@ -193,7 +193,7 @@ reviewed in the same way, from the requirements and the changed plan only.
        the slot bus index, which fans out to all 2,048 entries' valid bits
        and back through a 2,048-to-1 select in one cycle, the broadcast that
        the change removed for writes.
-     - minor
+     - none
      - Not a fault of the design, only of the plan as written for review.
        The bank registers the index of a READ with its update request at the
        assembly step and selects its own 128-to-1 at the compare step. The
