@@ -42,7 +42,12 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 HEAVY_TOPS = {"cay_acl_tb"}
 UNIT_BUILD_TIME = 120
 
+# A hang is the testbench's own cycle watchdog to find. The wall-clock limit
+# only stops a stuck process, so it sits far above the longest two-core run:
+# WALL_FACTOR times the test's timeout= field, and never below WALL_FLOOR.
 DEFAULT_TIMEOUT = 300
+WALL_FACTOR = 4
+WALL_FLOOR = 1200
 BUILD_TIMEOUT = 3600
 FAIL_PATTERNS = ("%Error", "%Fatal", "Assertion failed", "TEST FAILED")
 
@@ -66,6 +71,12 @@ VERILATOR_FLAGS = [
 # and that spends its time waiting for clocks.
 DEFAULT_OPT = 1
 LONG_FUNCTION = 20000
+
+# Compile through ccache when it is installed. The cache sits in the build
+# folder, because CI runs with an empty HOME, and a mutant copy of the tree is
+# pointed at the cache of the tree it was copied from.
+CACHE_DIR = ROOT / "build" / "ccache"
+CACHE_SIZE = "8G"
 
 
 class Test:
@@ -152,8 +163,8 @@ def relative(path):
         return Path(path)
 
 
-def run_logged(command, log_path, timeout, cwd=ROOT, append=False):
-    # Run in a new process group so that a time-out can stop every child
+def run_logged(command, log_path, timeout, cwd=ROOT, append=False, env=None):
+    # Run in a new process group so that the wall-clock limit can stop every child
     with open(log_path, "a" if append else "w") as log:
         log.write("$ " + " ".join(str(c) for c in command) + "\n\n")
         log.flush()
@@ -164,14 +175,25 @@ def run_logged(command, log_path, timeout, cwd=ROOT, append=False):
             stderr=subprocess.STDOUT,
             stdin=subprocess.DEVNULL,
             start_new_session=True,
+            env=env,
         )
         try:
             return process.wait(timeout=timeout), False
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            log.write(f"\nstopped after {timeout} s\n")
+            log.write(f"\nstopped by the wall-clock limit of {timeout} s\n")
             return None, True
+
+
+def cache_env():
+    if shutil.which("ccache") is None:
+        return None
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", str(CACHE_DIR))
+    env.setdefault("CCACHE_MAXSIZE", CACHE_SIZE)
+    env.setdefault("CCACHE_NOHASHDIR", "1")
+    return env
 
 
 def build_command(build_name, top, jobs, opt, coverage):
@@ -197,15 +219,18 @@ def build(build_name, top, jobs, opt, coverage):
     for needed in (rtl_list, tb_list):
         if not needed.is_file():
             log_path.write_text(f"missing file list {needed}\n")
-            return False, log_path, 0.0
+            return False, log_path, 0.0, False
 
     # Verilate, then compile
     command = build_command(build_name, top, jobs, opt, coverage)
     start = time.monotonic()
     code, timed_out = run_logged(command, log_path, BUILD_TIMEOUT)
     if code != 0 or timed_out:
-        return False, log_path, time.monotonic() - start
+        return False, log_path, time.monotonic() - start, timed_out
+    env = cache_env()
     command = ["make", "-C", out, "-f", f"V{top}.mk", "-j", str(jobs), f"OPT_FAST=-O{opt}"]
+    if env is not None:
+        command.append("OBJCACHE=ccache")
     # The precompiled header is built at the other level, so gcc refuses it
     # for these files, and they read the plain header instead
     for name in long_function_files(out):
@@ -213,9 +238,9 @@ def build(build_name, top, jobs, opt, coverage):
         command += ["--eval", f"{target}: override OPT_FAST = -O0",
                     "--eval", f"{target}: override VK_PCH_I_FAST = -include V{top}__pch.h"]
     left = max(1, BUILD_TIMEOUT - int(time.monotonic() - start))
-    code, timed_out = run_logged(command, log_path, left, append=True)
+    code, timed_out = run_logged(command, log_path, left, append=True, env=env)
     ok = (code == 0) and not timed_out and (out / f"V{top}").is_file()
-    return ok, log_path, time.monotonic() - start
+    return ok, log_path, time.monotonic() - start, timed_out
 
 
 # List the generated files that hold a coroutine longer than LONG_FUNCTION lines
@@ -238,9 +263,9 @@ def long_function_files(out):
     return names
 
 
-def judge(code, timed_out, log_path):
+def judge(code, timed_out, log_path, limit):
     if timed_out:
-        return "time-out"
+        return f"stopped by the wall-clock limit of {limit} s"
     text = log_path.read_text(errors="replace")
     for pattern in FAIL_PATTERNS:
         if pattern in text:
@@ -256,6 +281,10 @@ def coverage_file(test):
     return COVERAGE_DIR / f"{test.name}.dat"
 
 
+def wall_limit(test, override):
+    return override or max(WALL_FLOOR, WALL_FACTOR * test.timeout)
+
+
 def run_test(test, timeout_override, coverage):
     binary = build_dir(test.build, test.top) / f"V{test.top}"
     log_path = LOG_DIR / f"{test.name}.log"
@@ -264,10 +293,10 @@ def run_test(test, timeout_override, coverage):
         data = coverage_file(test)
         data.unlink(missing_ok=True)
         command.append(f"+verilator+coverage+file+{data}")
-    timeout = timeout_override or test.timeout
+    limit = wall_limit(test, timeout_override)
     start = time.monotonic()
-    code, timed_out = run_logged(command, log_path, timeout)
-    return judge(code, timed_out, log_path), log_path, time.monotonic() - start
+    code, timed_out = run_logged(command, log_path, limit)
+    return judge(code, timed_out, log_path, limit), log_path, time.monotonic() - start
 
 
 class Scheduler:
@@ -343,7 +372,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
                         help="cores to use (default: all)")
     parser.add_argument("--seed", type=int, help="seed for every selected test")
-    parser.add_argument("--timeout", type=int, help="wall-clock limit per test in seconds")
+    parser.add_argument("--timeout", type=int,
+                        help=f"wall-clock limit per test in seconds (default: {WALL_FACTOR} "
+                        f"times its timeout= field, at least {WALL_FLOOR})")
     parser.add_argument("--test-list", type=Path, default=TEST_LIST,
                         help="test list (default: dv/tests/list.txt)")
     parser.add_argument("--rtl-list", type=Path,
@@ -421,11 +452,13 @@ def main():
     def build_done(pair):
         def done(result):
             if result[0] is None:
-                result = (False, build_dir(*pair) / "build.log", 0.0)
-            ok, log_path, seconds = result
+                result = (False, build_dir(*pair) / "build.log", 0.0, False)
+            ok, log_path, seconds, timed_out = result
             built[pair] = (ok, log_path, seconds)
             with print_lock:
                 state = "built" if ok else "BUILD FAILED"
+                if timed_out:
+                    state += f", stopped by the wall-clock limit of {BUILD_TIMEOUT} s,"
                 say(f"  {state} {pair[0]}/{pair[1]} in {seconds:.0f} s"
                     + ("" if ok else f", log {relative(log_path)}"))
             for test in by_pair[pair]:
