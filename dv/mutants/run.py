@@ -2,6 +2,7 @@
 # Mutant runner
 
 import argparse
+import json
 import os
 import re
 import shutil
@@ -11,16 +12,19 @@ import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
-ROOT = Path(__file__).resolve().parent.parent.parent
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+import run_tests  # noqa: E402
+
+ROOT = run_tests.ROOT
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 PROOFS = ROOT / "dv" / "mutants" / "eqy"
 WORK = ROOT / "build" / "mutants"
+REFERENCE = WORK / "reference"
 EQY_TIMEOUT = 900
 
-
-def say(text):
-    print(text, flush=True)
+say = run_tests.say
 
 
 def load_table():
@@ -36,67 +40,91 @@ def load_waivers():
     return {row[0]: row[1] for row in rows}
 
 
-# Apply one fault to a copy of the tree
-def apply(row, copy):
-    path = copy / row["file"]
-    lines = path.read_text().splitlines(keepends=True)
+# Check that the stated line of the unmutated tree still holds the old text
+def check_line(row):
+    path = ROOT / row["file"]
+    if not path.is_file():
+        return f"{row['file']} not found"
+    lines = path.read_text().splitlines()
     number = int(row["line"])
-    matches = [index for index, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
-    if not matches:
-        return "line gone"
-    index = min(matches, key=lambda item: abs(item + 1 - number))
-    text = lines[index]
-    indent = text[:len(text) - len(text.lstrip())]
-    comment = text[text.index("//"):] if "//" in text else "\n"
-    lines[index] = indent + row["new"] + (" " + comment if comment != "\n" else "\n")
-    path.write_text("".join(lines))
+    if number > len(lines):
+        return f"{row['file']} has no line {number}"
+    found = lines[number - 1].split("//")[0].strip()
+    if found != row["old"]:
+        return f"{row['file']}:{number} holds '{found}', not the old text '{row['old']}'"
     return None
 
 
-def make_copy(row):
-    copy = WORK / row["id"]
+def copy_tree(copy):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
     for folder in ("rtl", "dv"):
         shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns("mutants"))
-    return copy, apply(row, copy)
 
 
-# Run the row's test on its own copy
-def run_test(row, jobs, timeout):
-    copy, problem = make_copy(row)
-    if problem:
-        return problem, ""
+# Apply one fault to its own copy of the tree, keeping the line's comment
+def make_copy(row):
+    copy = WORK / row["id"]
+    copy_tree(copy)
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    text = lines[index]
+    indent = text[:len(text) - len(text.lstrip())]
+    comment = text[text.index("//"):] if "//" in text else "\n"
+    lines[index] = indent + row["new"] + (" " + comment if comment != "\n" else "\n")
+    path.write_text("".join(lines))
+    return copy
 
-    # Build at -O0, because every mutant's test runs for seconds and its build
-    # takes minutes. A one-character class makes the runner match the name
-    # exactly.
-    pattern = f"[{row['test'][0]}]{row['test'][1:]}"
-    command = [sys.executable, "dv/run_tests.py", "--jobs", str(jobs), "--opt", "0",
-               "--no-coverage", "--timeout", str(timeout), pattern]
+
+# Build and run tests in a copy exactly as make test does, so that every
+# object file that a fault leaves unchanged comes out of the shared ccache
+def runner(copy, jobs, names, timeout):
+    patterns = [f"[{name[0]}]{name[1:]}" for name in names]
+    command = [sys.executable, "dv/run_tests.py", "--jobs", str(jobs), *patterns]
+    if timeout:
+        command += ["--timeout", str(timeout)]
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", str(run_tests.CACHE_DIR))
     result = subprocess.run(command, cwd=copy, capture_output=True, text=True,
-                            stdin=subprocess.DEVNULL)
+                            stdin=subprocess.DEVNULL, env=env)
     output = result.stdout + result.stderr
     (copy / "run.log").write_text(output)
+    return output
+
+
+# Build every testbench that the table names once, unmutated, and run its
+# tests, because a kill means nothing when the test fails without the fault
+def run_reference(names, jobs, timeout):
+    copy_tree(REFERENCE)
+    runner(REFERENCE, jobs, names, timeout)
+    try:
+        verdicts = json.loads((REFERENCE / "build" / "test" / "results.json").read_text())
+    except (OSError, ValueError):
+        verdicts = {}
+    return {name: verdicts.get(name, "not run") for name in names}
+
+
+def run_mutant(row, jobs, timeout):
+    copy = make_copy(row)
+    output = runner(copy, jobs, [row["test"]], timeout)
     if "BUILD FAILED" in output:
-        return "no build", output
+        return "no build"
     summary = re.findall(r"^(\d+) passed, (\d+) failed$", output, re.M)
     if not summary:
-        return "no summary", output
+        return "no summary"
     passed, failed = map(int, summary[-1])
-    if failed and re.search(r"FAIL \S+: time-out", output):
-        return "time-out", output
+    if failed and "stopped by the wall-clock limit" in output:
+        return "stopped by the wall-clock limit"
     if failed == 0 and passed == 0:
-        return "no test run", output
-    return ("killed" if failed else "survived"), output
+        return "no test run"
+    return "killed" if failed else "survived"
 
 
 # Prove the mutant equivalent to the unmutated unit with eqy
 def run_proof(row, proof):
-    copy, problem = make_copy(row)
-    if problem:
-        return problem, ""
+    copy = make_copy(row)
     (copy / "gold").symlink_to(ROOT)
     log_path = copy / "eqy.log"
     command = ["eqy", "-f", "-j", "1", "-d", "eqy", str(proof)]
@@ -105,13 +133,13 @@ def run_proof(row, proof):
             code = subprocess.run(command, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
                                   stdin=subprocess.DEVNULL, timeout=EQY_TIMEOUT).returncode
     except FileNotFoundError:
-        return "eqy not found", ""
+        return "eqy not found"
     except subprocess.TimeoutExpired:
-        return "proof time-out", ""
+        return f"proof stopped by the wall-clock limit of {EQY_TIMEOUT} s"
     output = log_path.read_text(errors="replace")
     if code == 0 and re.search(r"DONE \(PASS, rc=0\)", output):
-        return "equivalent", output
-    return "not proved", output
+        return "equivalent"
+    return "not proved"
 
 
 def main():
@@ -120,45 +148,74 @@ def main():
     parser.add_argument("--ids", nargs="*", help="run only these rows")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
                         help="cores to use (default: all)")
-    parser.add_argument("--timeout", type=int, default=600, help="limit per test in seconds")
+    parser.add_argument("--timeout", type=int,
+                        help="wall-clock limit per test in seconds (default: the test runner's)")
     args = parser.parse_args()
     started = time.monotonic()
+    jobs = max(1, args.jobs)
 
     rows = [row for row in load_table() if not args.units or row["unit"] in args.units]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     waivers = load_waivers()
+    tests, errors = run_tests.parse_list(run_tests.TEST_LIST)
+    for error in errors:
+        say(f"error: {error}")
+    listed = {test.name: test for test in tests}
+    outcome = {}
 
-    # Start the mutants of the top-level testbench first, because they build
-    # the largest model, and give each mutant two cores
-    rows.sort(key=lambda row: not row["test"].startswith("acl_"))
-    per_mutant = 2 if args.jobs >= 2 else 1
-    workers = max(1, args.jobs // per_mutant)
-    proofs = sum((PROOFS / f"{row['id']}.eqy").is_file() for row in rows)
-    say(f"running {len(rows)} mutant(s), {proofs} of them by eqy proof, "
-        f"{workers} at a time on {per_mutant} core(s) each")
+    def report(row, state, how, seconds):
+        if state == "survived" and row["id"] in waivers:
+            state = "waived"
+        outcome[row["id"]] = state
+        say(f"  {row['id']} {row['unit']:8s} {row['file']}:{row['line']} {how} "
+            f"{state} in {seconds:.0f} s")
+
+    # Check every row before any build, and fail a row whose line has moved
+    simulated = []
+    proved = []
+    for row in rows:
+        problem = check_line(row)
+        if problem is None and not (PROOFS / f"{row['id']}.eqy").is_file() \
+                and row["test"] not in listed:
+            problem = f"test '{row['test']}' is not in {run_tests.relative(run_tests.TEST_LIST)}"
+        if problem:
+            say(f"error: {row['id']} {problem}")
+            report(row, "table out of date", "-", 0)
+        elif (PROOFS / f"{row['id']}.eqy").is_file():
+            proved.append(row)
+        else:
+            simulated.append(row)
+
+    # Start the mutants of the largest testbench first
+    simulated.sort(key=lambda row: (listed[row["test"]].top != "cay_acl_tb", row["id"]))
+    names = sorted({row["test"] for row in simulated})
+    say(f"running {len(rows)} mutant(s), {len(proved)} of them by eqy proof, "
+        f"{len(simulated)} against {len(names)} test(s) on {jobs} core(s)")
+
+    reference = {}
+    if simulated:
+        start = time.monotonic()
+        reference = run_reference(names, jobs, args.timeout)
+        for name in names:
+            state = "passed" if reference[name] is None else f"failed ({reference[name]})"
+            say(f"  reference {name} {state}")
+        say(f"  reference builds and tests in {time.monotonic() - start:.0f} s, "
+            f"log {run_tests.relative(REFERENCE / 'run.log')}")
 
     def work(row):
         start = time.monotonic()
         proof = PROOFS / f"{row['id']}.eqy"
         if proof.is_file():
-            state, _ = run_proof(row, proof)
-            how = "eqy"
-        else:
-            state, _ = run_test(row, per_mutant, args.timeout)
-            how = row["test"]
-        return row, state, how, time.monotonic() - start
+            return row, run_proof(row, proof), "eqy", time.monotonic() - start
+        if reference.get(row["test"]) is not None:
+            return row, "reference test fails", row["test"], 0.0
+        return row, run_mutant(row, 1, args.timeout), row["test"], time.monotonic() - start
 
-    outcome = {}
-    with ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = [pool.submit(work, row) for row in rows]
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(work, row) for row in simulated + proved]
         for future in as_completed(futures):
-            row, state, how, seconds = future.result()
-            if state == "survived" and row["id"] in waivers:
-                state = "waived"
-            outcome[row["id"]] = state
-            say(f"  {row['id']} {row['unit']:8s} {row['file']}:{row['line']} {how} "
-                f"{state} in {seconds:.0f} s")
+            report(*future.result())
 
     killed = sum(state == "killed" for state in outcome.values())
     equivalent = sum(state == "equivalent" for state in outcome.values())
@@ -169,7 +226,7 @@ def main():
         f"{len(bad)} not caught: {' '.join(bad) if bad else 'none'}")
     say(f"finished in {time.monotonic() - started:.0f} s")
     say(f"{len(outcome) - len(bad)} passed, {len(bad)} failed")
-    return 1 if bad else 0
+    return 1 if bad or errors else 0
 
 
 if __name__ == "__main__":
