@@ -32,7 +32,7 @@ run_proof() {
   # Take the verdict from the status file, so that an undecided or crashed run is a failure
   verdict="ERROR"
   if [ "$code" -eq 124 ]; then
-    verdict="TIMEOUT"
+    verdict="STOPPED"
   elif [ -f "$work/$name/status" ]; then
     verdict="$(awk '{print $1; exit}' "$work/$name/status")"
   fi
@@ -61,6 +61,9 @@ for sby_file in "${sby_files[@]}"; do
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
+    if [ "$verdict" = "STOPPED" ]; then
+      verdict="stopped by the wall-clock limit of $limit s"
+    fi
     echo "$name: ${verdict:-no verdict}, log build/formal/$name.log"
   fi
 done
