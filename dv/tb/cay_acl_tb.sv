@@ -125,6 +125,7 @@ module cay_acl_tb
   `include "cay_acl_tb_traffic.svh"
   `include "cay_acl_tb_rules.svh"
   `include "cay_acl_tb_helpers.svh"
+  `include "cay_acl_tb_preload.svh"
   `include "cay_acl_tb_tests.svh"
   `include "cay_acl_tb_tests_axi.svh"
   `include "cay_acl_tb_tests_churn.svh"

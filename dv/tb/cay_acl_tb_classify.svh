@@ -11,7 +11,7 @@
     prefix_pool(dst_pool, 3, 8);
     set = random_set(48, src_pool, dst_pool);
     note($sformatf("loading %0d random rules", set.count()));
-    load_set(set, ok);
+    load_initial(set, ok);
     source_from(set);
     source_on = 1'b1;
     sink_ready_percent = 70;
@@ -450,7 +450,7 @@
       if (i < dst_pool.size()) set.rules[i].dst = dst_pool[i];
     end
     host.scheme = SchemeBasic;
-    load_set(set, ok);
+    load_initial(set, ok);
     if (!ok) return;
     source_from(set);
     source_on = 1'b1;
@@ -523,7 +523,7 @@
     end
     note($sformatf("capacity shape %0d: 8192 destination prefixes, %0d source, %0d rules", shape,
                    (SrcTrieEn && shape == 0) ? 8192 : 0, set.count()));
-    load_set(set, ok);
+    load_initial(set, ok);
     if (!ok) return;
     note($sformatf("destination words per stage:%s", host.stage_usage(1, 1'b0)));
     if (SrcTrieEn) note($sformatf("source words per stage:%s", host.stage_usage(0, 1'b0)));

@@ -66,7 +66,7 @@
     end
     note($sformatf("capacity shape %0d (%s): 8192 destination prefixes, %0d source, %0d rules",
                    shape, source[1].name(), both ? 8192 : 0, set.count()));
-    load_set(set, ok);
+    load_initial(set, ok);
     if (!ok) return;
     for (int d = both ? 0 : 1; d < 2; d++)
       note($sformatf("%s words per stage 1-15:%s", host.field_name(d), host.stage_usage(d, 1'b0)));
@@ -274,7 +274,7 @@
       set.rules[i] = r;
     end
     note($sformatf("%0d rules, %0d free entries", set.count(), RuleCount - set.count()));
-    load_set(set, ok);
+    load_initial(set, ok);
     if (!ok) return;
     source_from(set);
     source_gap_percent = 0;
