@@ -28,6 +28,7 @@ DURATIONS = BUILD_DIR / "durations.json"
 RTL_LISTS = {
     "default": ROOT / "rtl" / "cay_acl.f",
     "min": ROOT / "rtl" / "cay_acl_min.f",
+    "small": ROOT / "rtl" / "cay_acl_small.f",
     "macros": ROOT / "rtl" / "cay_acl.f",
 }
 

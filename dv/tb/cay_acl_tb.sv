@@ -4,9 +4,13 @@ module cay_acl_tb
   import cay_acl_pkg::*;
   import cay_tb_pkg::*;
 #(
-    parameter bit SrcTrieEn   = 1'b1,
-    parameter bit PortRangeEn = 1'b1,
-    parameter bit CountersEn  = 1'b1
+    parameter bit          SrcTrieEn   = 1'b1,
+    parameter bit          PortRangeEn = 1'b1,
+    parameter bit          CountersEn  = 1'b1,
+    parameter int unsigned TrieWords   = StageWords,
+    parameter int unsigned TrieResults = ResultEntries,
+    parameter int unsigned Banks       = BankCount,
+    parameter int unsigned BankRules   = BankEntries
 );
 
   // Register fields
@@ -66,7 +70,11 @@ module cay_acl_tb
   cay_acl #(
       .SrcTrieEn  (SrcTrieEn),
       .PortRangeEn(PortRangeEn),
-      .CountersEn (CountersEn)
+      .CountersEn (CountersEn),
+      .TrieWords  (TrieWords),
+      .TrieResults(TrieResults),
+      .Banks      (Banks),
+      .BankRules  (BankRules)
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -129,6 +137,7 @@ module cay_acl_tb
   `include "cay_acl_tb_tests_axi.svh"
   `include "cay_acl_tb_tests_churn.svh"
   `include "cay_acl_tb_classify.svh"
+  `include "cay_acl_tb_tests_small.svh"
 
   // Reset, held for a few cycles and released after a clock edge
   task automatic apply_reset(int unsigned hold = 5);

@@ -900,6 +900,9 @@
 
   task automatic run_named_test(string name);
     host = new(SrcTrieEn, PortRangeEn, CountersEn);
+    host.builder.words_per_stage = TrieWords;
+    host.builder.result_entries = TrieResults;
+    host.stage_reserve = TrieWords / 4;
     case (name)
       "reg_access": test_reg_access();
       "first_keys": test_first_keys();
@@ -917,6 +920,7 @@
       "slot_adjacent": test_slot_adjacent();
       "counters": test_counters();
       "reset_traffic": test_reset_traffic();
+      "small_classify": test_small_classify();
       default: run_churn_test(name);
     endcase
   endtask
