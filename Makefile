@@ -6,6 +6,7 @@ SHELL := /bin/bash
 TOP := cay_acl
 RTL_LIST := rtl/cay_acl.f
 RTL_LIST_MIN := rtl/cay_acl_min.f
+RTL_LIST_SMALL := rtl/cay_acl_small.f
 WAIVERS := rtl/lint_waivers.vlt
 MACRO_MODELS := $(sort $(wildcard dv/macros/*.sv))
 MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
@@ -23,9 +24,10 @@ ORFS := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # File lists and defines of each build
 BUILD_ARGS_default := -F $(RTL_LIST)
 BUILD_ARGS_min := -F $(RTL_LIST_MIN)
+BUILD_ARGS_small := -F $(RTL_LIST_SMALL)
 BUILD_ARGS_macros := -F $(RTL_LIST) +define+CAY_USE_MACROS $(MACRO_MODELS)
-LINT_BUILDS := default min macros
-ELAB_BUILDS := default min
+LINT_BUILDS := default min small macros
+ELAB_BUILDS := default min small
 
 .PHONY: help lint elab test coverage model formal mutants synth synth-unit pnr gate gate-reset gate-test clean
 

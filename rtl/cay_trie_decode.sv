@@ -53,12 +53,7 @@ module cay_trie_decode
   logic [ResultIndexWidth-1:0][StrideBits:1] winner_base;
 
   function automatic logic [ByteCountWidth-1:0] byte_popcount(input logic [7:0] value);
-    logic [ByteCountWidth-1:0] count;
-    count = '0;
-    for (int unsigned i = 0; i < 8; i++) begin
-      count += ByteCountWidth'(value[i]);
-    end
-    return count;
+    return ByteCountWidth'($countones(value));
   endfunction
 
   // Keep the popcounts of the bytes below a position and the bits below it
