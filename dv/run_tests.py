@@ -76,7 +76,7 @@ LONG_FUNCTION = 20000
 # folder, because CI runs with an empty HOME, and a mutant copy of the tree is
 # pointed at the cache of the tree it was copied from.
 CACHE_DIR = ROOT / "build" / "ccache"
-CACHE_SIZE = "8G"
+CACHE_SIZE = "2G"
 
 
 class Test:
@@ -476,16 +476,20 @@ def main():
     # Start the heavy testbenches first with half the cores each. Rank every
     # other build by its own time plus its longest test, so that the long
     # top-level tests start before the unit testbenches are built.
+    # Below four cores a unit build holds one core but compiles on two, so
+    # that two of them overlap while each runs Verilator alone.
     for pair in pairs:
         longest = max(expected(t) for t in by_pair[pair])
         if pair in heavy:
             share = max(2, cores // max(1, len(heavy)))
+            jobs = share
             cost = 1e9 + longest
         else:
-            share = min(2, cores)
+            jobs = min(2, cores)
+            share = jobs if cores >= 4 else 1
             cost = UNIT_BUILD_TIME + longest
         scheduler.add(cost, share,
-                      lambda pair=pair, share=share: build(*pair, share, args.opt, coverage),
+                      lambda pair=pair, jobs=jobs: build(*pair, jobs, args.opt, coverage),
                       build_done(pair))
     scheduler.run()
 

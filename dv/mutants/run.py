@@ -119,7 +119,14 @@ def run_mutant(row, jobs, timeout):
         return "stopped by the wall-clock limit"
     if failed == 0 and passed == 0:
         return "no test run"
-    return "killed" if failed else "survived"
+    if not failed:
+        return "survived"
+
+    # Drop the objects of a killed mutant and keep its logs
+    for path in (copy / "build" / "test").glob("*/*/*"):
+        if path.suffix in (".o", ".a", ".gch") or path.name.startswith("V") and not path.suffix:
+            path.unlink()
+    return "killed"
 
 
 # Prove the mutant equivalent to the unmutated unit with eqy
