@@ -85,10 +85,24 @@ Targets and checks
        (1,236 s) and ``make formal`` (746 s), built both top-level testbenches
        (342 s and 238 s), run 12 of the 64 tests (the change, re-encode and
        capacity tests, 292 s to 756 s each, two at a time) and 7 of the 30
-       mutants. A two-core machine would therefore likely pass the two-hour
-       limit of CI. Cutting the change tests' load time (each 8,192-prefix load
-       is 1.1 to 1.6 million cycles of slot writes) and the mutant builds is
-       the open work.
+       mutants. Since then each mutant reuses the objects of its unmutated
+       testbench from ccache, and ``make mutants`` alone took 3,183 s on two
+       cores beside other work (``make mutants MUTANT_ARGS="--jobs 2"``). The whole script has not been run on two
+       cores since.
+   * - Cycle watchdog of the match and trie testbenches
+     - Missing. ``cay_match_tb`` waits for credits, slots and outstanding
+       reads, and ``cay_trie_tb`` for its slot queue, in loops without a
+       cycle bound. A fault that stops progress there is only stopped by the
+       wall-clock limit (1,200 s), which fails the mutant instead of killing
+       it. No mutant of the table hangs there.
+   * - Mutant builds that change the model's members
+     - A fault that ties a signal to a constant, such as M14 (counter valid)
+       or M22 (a trie fault flag), lets Verilator remove logic and changes the
+       class header or most generated files of the model, so nearly every file
+       is compiled again and the cache does not help. On two cores beside other
+       work (``make mutants``) M14 took 402 s against 65 s to 120 s for the
+       other ``cay_match_tb`` mutants, and M22 and M26 took 647 s and 395 s
+       against 145 s to 201 s for the other ``cay_trie_tb`` mutants.
    * - Whole-block drain bound
      - The drain bound of 44 + 64 + 1 cycles is checked in simulation
        (``acl_flip_stall``) and in the protocol model, but the formal proof

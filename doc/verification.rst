@@ -217,8 +217,21 @@ Mutants
 from a fixed random source by ``dv/mutants/draw.py``, about half of them on
 control lines, each with the test that must catch it. These are deliberate
 test bugs. ``make mutants`` applies each one to a copy of the tree under
-``build/mutants`` and runs its test there. A build failure or a wall-clock
-time-out does not count as a kill.
+``build/mutants`` and runs its test there. Only a failing test counts as a
+kill, which includes the testbench's own cycle watchdog. A build failure or a
+test stopped by the wall-clock limit does not.
+
+Each mutant runs against the smallest testbench that catches it. Every row
+except M11 names a unit testbench (or ``formal_sim``). The register window has
+no testbench of its own, and ``formal_sim`` lets M11 pass, so M11 runs against
+``acl_reg_access``, a top-level test of about 6 s.
+
+Before any mutant is built, ``dv/mutants/run.py`` checks that the line given in
+the table still holds the row's old text, and it fails the row loudly when it
+does not, because the fault would otherwise land on a different statement. It
+then builds every testbench that the table names once, unmutated, in
+``build/mutants/reference``, and runs the named tests there. A mutant whose
+test fails without the fault is reported as such and not as a kill.
 
 In the last ``make mutants`` run, 28 of the 30 were killed and the other two
 (M04 and M21, reset values of flops that reach no output) were proved
@@ -232,16 +245,17 @@ Continuous integration
 ----------------------
 
 CI runs ``bash .ci/run`` on a clean clone. The script installs what is missing
-from Debian, checks that every tool is on the path, and then runs six make
-targets on every core that ``nproc`` reports. ``make test`` and then ``make
-coverage`` run at normal priority. ``make lint``, ``make elab``, ``make
-formal`` and ``make mutants`` run beside them at a lower priority (``nice``
-10), so that they fill the cores that the tests leave idle without delaying
-the top-level testbench. Each step writes its own log under ``build/ci/``,
-which is printed whole when the step ends, followed by its time and the load
-average. The script closes with a table of the steps and then the test
-runner's own ``N passed, M failed`` line, and it exits non-zero when any step
-fails.
+from Debian (ccache among them), checks that every tool is on the path, and
+then runs six make targets on every core that ``nproc`` reports. ``make test``
+and then ``make coverage`` run at normal priority. ``make lint``, ``make
+elab``, ``make formal`` and ``make mutants`` run one after another beside them
+at a lower priority (``nice`` 10), so that they fill the cores that the tests
+leave idle without delaying the top-level testbench. On fewer than four cores
+the two elaborations run one after the other, because each needs about 3.6 GB.
+Each step writes its own log under ``build/ci/``, which is printed whole when
+the step ends, followed by its time and the load average. The script closes
+with a table of the steps and then the test runner's own ``N passed, M
+failed`` line, and it exits non-zero when any step fails.
 
 ``dv/run_tests.py`` builds each testbench once per build and runs every test
 of that testbench on the one binary. The two builds of ``cay_acl_tb`` start
@@ -254,14 +268,88 @@ there is none, as on a clean clone. A long test must therefore carry a
 ``-O1``, except code that runs once and the one large coroutine that holds the
 top-level test sequences, which are compiled at ``-O0``.
 
-``make mutants`` builds each mutant's testbench at ``-O0``, because each
-mutant's test runs for seconds, and runs the mutants side by side on two cores
-each, the mutants of the top-level testbench first. A mutant with a proof in
-``dv/mutants/eqy/`` is not simulated. Its proof compares the mutated unit with
-the unmutated one in eqy, with every flop started from its reset value and the
-asynchronous resets turned into logic, so that a changed reset value is
-compared like any other value. M04 and M21 are proved equivalent this way. A
-proof that eqy cannot close fails the step, as does a surviving mutant.
+Every Verilator build compiles through ccache when it is installed. The cache
+is kept in ``build/ccache`` with a limit of 2 GB, because CI runs with an
+empty HOME. A clean clone starts with an empty cache, so ``make test`` gains
+nothing from it in CI, but every mutant build does.
+
+A hang must be found by the testbench's cycle watchdog, and a test that the
+watchdog stops fails like any other. The runner's wall-clock limit only stops a
+stuck process. It is four times the test's ``timeout=`` field and at least
+1,200 s, which is far above the two-core runs measured so far (the twelve
+change, re-encode and capacity tests took 292 s to 756 s against limits of
+3,600 s and 7,200 s). A
+build is stopped after 3,600 s. A test or build stopped this way is reported as
+stopped by the wall-clock limit, never as a hang or a kill.
+
+``make mutants`` first builds every testbench that the table names, unmutated
+and with exactly the flags of ``make test``, and runs the named tests on it. In
+CI this finds the objects of ``make test`` in the cache. It then runs the
+mutants side by side on one core each, the top-level one first. A mutant build
+runs Verilator on the whole testbench again, but only the generated C++ files
+that the fault changes are compiled. Verilator's default output split already
+keeps most faults in one to four files, so it is left as it is. M11 changes 1 of the 108
+files of ``cay_acl_tb``, M01 changes 3 of the 34 files of ``cay_match_tb``, and
+M08 changes 4 of the 70 files of ``cay_trie_tb``. A mutant build is therefore
+mostly Verilator itself, which takes about 2 s of CPU time for
+``cay_frontend_tb``, 35 s for ``cay_trie_tb``, 30 s to 48 s for
+``cay_match_tb`` and 91 s to 107 s for ``cay_acl_tb``. A fault that removes a
+signal can change the model's class header or most of its files. M14, M22 and
+M26 are such faults, and their builds compile nearly the whole testbench.
+
+A mutant with a proof in ``dv/mutants/eqy/`` is not simulated. Its proof
+compares the mutated unit with the unmutated one in eqy, with every flop
+started from its reset value and the asynchronous resets turned into logic, so
+that a changed reset value is compared like any other value. M04 and M21 are
+proved equivalent this way. A proof that eqy cannot close fails the step, as
+does a surviving mutant.
+
+The figures below were measured with the other cores of the machine loaded by
+unrelated work (load average about 20 on 8 cores), so they are rough and
+longer than on a quiet machine. Two cores means ``taskset -c 2,3``. The earlier
+figures are those of the last run of ``.ci/run`` on two cores, where lint,
+elaboration and proofs ran at ``nice`` 10 beside ``make test`` and waited for
+it, so they measure the wait more than the work.
+
+.. list-table:: Step figures after the two-core changes
+   :header-rows: 1
+
+   * - Measurement
+     - Earlier
+     - Now
+     - Command
+   * - One mutant built and run, M01 on ``cay_match_tb``, two cores
+     - 165 s
+     - 89 s
+     - ``python3 dv/mutants/run.py --jobs 2 --ids M01 M11``
+   * - One mutant built and run, M11 on ``cay_acl_tb``, two cores
+     - 336 s
+     - 175 s
+     - ``python3 dv/mutants/run.py --jobs 2 --ids M01 M11``
+   * - All 30 mutants, two cores
+     - not measured on two cores, 6,839 s of mutant time at two cores each in
+       ``.ci/run`` on 8 cores
+     - 3,183 s (2,360 s of CPU time), of which 1,187 s for the reference
+       builds, four of them with an empty cache
+     - ``make mutants MUTANT_ARGS="--jobs 2"``
+   * - ``make elab``, both builds, one core
+     - 1,236 s in ``.ci/run`` on two cores
+     - 514 s (189 s of CPU time, 3.6 GB)
+     - ``make elab -j1``
+   * - ``make lint``, one core
+     - 369 s in ``.ci/run`` on two cores
+     - 454 s (188 s of CPU time)
+     - ``make lint -j1``
+   * - ``make formal``, one core
+     - 746 s in ``.ci/run`` on two cores
+     - 126 s, of which 97 s in ``cay_engine_epoch``
+     - ``make formal FORMAL_JOBS=1``
+
+``make elab`` was not changed. Its time goes to ``read_slang`` and ``proc``
+(about 35 s of 83 s for the default build), ``flatten`` (23 s) and ``check``
+(25 s). Checking each module of the hierarchical design alone would skip the
+flattening, but a combinational loop or an undriven input that crosses a module
+boundary is only seen on the flat design, so the flat check stays whole.
 
 The table gives the step times of the last run of ``.ci/run`` on a clean clone
 with all 8 cores, next to the earlier serial script, at a load average of 4 to

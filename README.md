@@ -69,10 +69,16 @@ make-before-break updates through two epochs. The label encoding follows
 
 ## Running
 
-The test command is `bash .ci/run`. It checks the tools, then runs `make test`
-and `make coverage` on every core, with `make lint`, `make elab`, `make formal`
-and `make mutants` beside them at a lower priority, and prints each step's
-time. Each target can also be run alone:
+The test command is `bash .ci/run`. It installs what is missing from Debian
+(ccache among them), checks the tools, then runs `make test` and `make
+coverage` on every core, with `make lint`, `make elab`, `make formal` and `make
+mutants` beside them at a lower priority, and prints each step's time. Every
+Verilator build compiles through ccache, with the cache in `build/ccache`, so a
+rebuild after a small RTL change recompiles only the C++ files that changed.
+A hang is found by each testbench's cycle watchdog. The wall-clock limit of a
+test is four times its `timeout=` field in `dv/tests/list.txt`, and at least
+1,200 s, and a test stopped by it is reported as stopped by the wall-clock
+limit. Each target can also be run alone:
 
 | Target | What it does |
 |--------|--------------|
@@ -81,7 +87,7 @@ time. Each target can also be run alone:
 | `make elab` | Yosys elaboration, checks for latches, loops and drivers |
 | `make coverage` | Line, branch and cover-point coverage of the top-level and wrappers tests, from the data of `make test` when run after it |
 | `make formal` | SymbiYosys proofs |
-| `make mutants` | The mutant table against its tests, and eqy proofs of the two equivalent mutants |
+| `make mutants` | The mutant table against its tests, each testbench built once unmutated and then once per mutant from the compiler cache, and eqy proofs of the two equivalent mutants |
 | `make model` | Murphi protocol models (needs the `rumur` package), outside CI |
 | `make synth` | ORFS synthesis of the full default build for ASAP7 and timing at the slow corner, outside CI |
 | `make synth-unit UNIT=<module>` | The same for one unit at full size |
