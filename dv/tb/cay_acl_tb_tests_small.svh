@@ -127,6 +127,8 @@
     longint unsigned added_hits;
     longint unsigned checked;
     logic [StagingBits-1:0] readback;
+    logic [31:0] lookups;
+    logic [31:0] banks;
     logic [127:0] host_addr = {16'h2001, 16'h0db8, 16'h00aa, 16'h0001, 64'h42};
     bit ok;
 
@@ -170,6 +172,8 @@
     note($sformatf("destination trie words per stage:%s", host.stage_usage(1, 1'b0)));
 
     // Classify with random gaps and sink backpressure
+    reg_read(RegLookups, lookups);
+    reg_read(RegBanks, banks);
     first_key = keys_accepted;
     source_from(first);
     source_gap_percent = 20;
@@ -245,6 +249,19 @@
          added_hits
          ));
     check(sb_results == checked, $sformatf("%0d results for %0d keys", sb_results, checked));
+
+    // Count only banks that are present
+    begin
+      logic [31:0] lookups_end;
+      logic [31:0] banks_end;
+      reg_read(RegLookups, lookups_end);
+      reg_read(RegBanks, banks_end);
+      lookups = lookups_end - lookups;
+      banks   = banks_end - banks;
+    end
+    note($sformatf("LOOKUPS moved by %0d, BANKS by %0d", lookups, banks));
+    check(lookups == 32'(checked), "LOOKUPS did not count every key");
+    check(banks > 0 && banks <= lookups * Banks, "BANKS counted banks that are not present");
     check(sb_hits > 0 && sb_hits < sb_results, "no hit or no miss among the results");
     check(sb_epoch_results[0] > 0 && sb_epoch_results[1] > 0, "an epoch saw no key");
     check(rule_hits[host_rule] > 0, "the /128 rule never hit");
