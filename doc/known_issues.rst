@@ -152,3 +152,11 @@ Test infrastructure
      - The Murphi models leave out the range error, counter READ-clear,
        back-to-back updates, AXI timing, reset and key contents, as
        ``protocol_model.rst`` explains.
+   * - Reduced build test (``acl_small_classify``)
+     - The host places trie words and results from the bottom of each
+       table, so keys walk only the lowest few words of each stage and the
+       lowest results. The top and middle of the reduced tables are checked
+       by write and read-back only, not by a walk. The sink is back-pressured
+       throughout, so the exact 44-cycle latency is checked on few results
+       (16 of 3,181). ``+KEYS`` cuts the keys outside the updates, but the
+       initial load and the two updates always take about 10,000 cycles.

@@ -98,7 +98,10 @@ Test plan
 Every test is listed in ``dv/tests/list.txt`` and run by ``make test``. Tests
 whose names end in ``_min`` run the smallest build, where the source trie,
 the ranges and the counters are absent and the tests check the reduced
-behaviour.
+behaviour. ``acl_small_classify`` runs the ``small`` build
+(``rtl/cay_acl_small.f``), which is the smallest build with one bank of 16
+rules, 64 trie words per stage and 256 trie results. It is the test that the
+gate-level netlist of that build must pass.
 
 .. list-table::
    :header-rows: 1
@@ -170,6 +173,14 @@ behaviour.
        index is reused
    * - ``acl_reset_traffic``
      - Reset in mid-traffic, mid-update and mid-drain, then normal operation
+   * - ``acl_small_classify``
+     - Range errors one past the reduced trie word and result indices, and
+       write and read-back of the highest, a middle and the lowest ones. A
+       full bank of rules with /0 and /128 prefixes, keys with random gaps
+       and sink backpressure, and two FLIPs under traffic: one removing rules
+       while catch-all rules are written at absent indices, one adding rules
+       ahead of older ones at 30 % sink ready. LOOKUPS must count every key
+       and BANKS only banks that are present
    * - ``acl_axi_backpressure``
      - ``acl_reg_access`` and ``acl_cmd_errors`` with AW and W skewed and
        BREADY and RREADY dropped at random, responses held while further
@@ -183,6 +194,76 @@ behaviour.
        beside a FIFO_FREE read at every offset around the first pop once
        the sink resumes. The answer, STATUS and the written entry must agree
        with the FIFO_FREE value of that cycle
+
+Reduced build test
+------------------
+
+The testbench takes the parameters ``TrieWords``, ``TrieResults``, ``Banks``
+and ``BankRules`` with the DUT's defaults and passes them to the DUT and to
+the host's trie image builder, which then places words and results only below
+the reduced limits. ``acl_small_classify`` places its rules at indices bank *
+128 + entry with the entry below ``BankRules``, and uses at most 32 of them.
+It checks every result against the reference model like the other tests.
+
+``+KEYS=N`` sets the number of keys (3,000 by default). The keys accepted
+during the updates are counted too, so at least N keys are checked, and the
+initial load and the two updates take about 10,000 cycles whatever N is. Use
+a small N with ``+MAX_CYCLES`` for the gate-level netlist, so that the cycle
+watchdog rather than the wall clock decides a hang.
+
+.. list-table:: ``acl_small_classify`` on the RTL (``python3 dv/run_tests.py acl_small_classify``)
+   :header-rows: 1
+
+   * - Figure
+     - Default
+     - ``+KEYS=300``
+   * - Keys checked
+     - 3,181
+     - 2,393
+   * - Cycles from the first access
+     - 10,342
+     - 9,681
+   * - Hits and misses
+     - 1,867 and 1,314
+     - 1,391 and 1,002
+   * - Results in epoch 0 and epoch 1
+     - 993 and 2,188
+     - 1,059 and 1,334
+   * - Wall time of the simulation
+     - 2.5 s
+     - 3.6 s
+
+The run with ``+KEYS=300`` used the same binary and seed, with
+``+MAX_CYCLES=40000``. Both runs shared the machine with other builds.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+These faults were planted on purpose, to show that ``acl_small_classify`` can
+fail. Each was applied by a script to a copy of the tree outside the
+repository, and the test was run on the copy with ``python3
+dv/run_tests.py --no-coverage --opt 0 acl_small_classify``. None of them is a
+switch in the testbench or the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test bug
+     - Change in the copy
+     - Outcome
+   * - Swapped rule priorities
+     - The host model writes the RULE and ACTION images of rules 0 and 1 at
+       each other's index
+     - Failed with 845 mismatches in 3,181 results, the first one 56 cycles
+       after the keys started (rule 1 seen where the model expected rule 0,
+       and the reverse)
+   * - Entry index taken modulo ``BankRules``
+     - The catch-all rules meant for absent indices are written at index 0
+       instead of 16, as a design that dropped the high entry bits would
+       store them
+     - Failed with 1,274 mismatches in 3,181 results, all after the FLIP
+       that carried the writes (rule 0 seen with the catch-all's action), and
+       RULE_VALID of the written index read back as valid
 
 Cover points
 ------------
