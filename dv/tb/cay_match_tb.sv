@@ -1254,6 +1254,16 @@ module cay_match_tb
     $finish;
   end
 
+  // Stop a test that hangs. The test takes about 45,000 cycles.
+  initial begin
+    int limit;
+    if (!$value$plusargs("MAX_CYCLES=%d", limit)) limit = 1_000_000;
+    wait (cycle >= limit);
+    $display("[%0d] ERROR: watchdog: test still running after %0d cycles", cycle, limit);
+    $display("TEST FAILED (watchdog)");
+    $finish;
+  end
+
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
