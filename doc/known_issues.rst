@@ -76,8 +76,12 @@ Targets and checks
    * - CI run time (``.ci/run``)
      - Missed. The last run on 8 cores took 2,201 s against the half hour
        that CI aims at, with ``make test`` (64 tests) the longest step at
-       2,200 s. The twelve change tests at capacity each load an 8,192-prefix
-       trie and took 572 s to 1,160 s each.
+       2,200 s. The twelve change tests at capacity each loaded an
+       8,192-prefix trie through the window and took 572 s to 1,160 s each.
+       These tests, four of the five capacity tests and ``acl_reencode`` now
+       preload their first tables (``verification.rst``, Preloaded tables),
+       which cuts their simulated cycles by 70 to 85 percent. ``.ci/run`` has
+       not been run again since.
    * - CI on two cores
      - Not measured to the end. A run of ``.ci/run`` pinned to two cores
        (``taskset -c 0,1``) was stopped after 68 minutes, before
@@ -86,9 +90,9 @@ Targets and checks
        (342 s and 238 s), run 12 of the 64 tests (the change, re-encode and
        capacity tests, 292 s to 756 s each, two at a time) and 7 of the 30
        mutants. A two-core machine would therefore likely pass the two-hour
-       limit of CI. Cutting the change tests' load time (each 8,192-prefix load
-       is 1.1 to 1.6 million cycles of slot writes) and the mutant builds is
-       the open work.
+       limit of CI. The change tests' first loads are now preloaded. Cutting
+       the mutant builds is the open work, and the two-core run has not been
+       repeated.
    * - Whole-block drain bound
      - The drain bound of 44 + 64 + 1 cycles is checked in simulation
        (``acl_flip_stall``) and in the protocol model, but the formal proof
@@ -129,15 +133,31 @@ Test infrastructure
    * - Long change tests
      - The CI variants of the churn tests make 30 changes per shape. The
        variants with 200 changes are in ``dv/tests/list_long.txt``, outside
-       CI (``python3 dv/run_tests.py --test-list dv/tests/list_long.txt``),
-       because each 8,192-prefix load takes 1.1 to 1.6 million cycles. Two
-       of the eight were run and passed (``acl_churn_clustered_min_long``,
+       CI (``python3 dv/run_tests.py --test-list dv/tests/list_long.txt``).
+       They still load through the window, 1.1 to 1.6 million cycles each.
+       Two of the eight were run and passed (``acl_churn_clustered_min_long``,
        ``acl_churn_host_per_64_min_long``).
    * - Capacity tests
      - Only the clustered shape fills the source trie to 8,192 prefixes. The
-       other three shapes fill the destination trie, to keep the test time
-       down. An initial load writes each trie word twice (next epoch, then
-       the retire write), which doubles the load time.
+       other three shapes fill the destination trie only. A load through the
+       window writes each trie word twice (next epoch, then the retire
+       write), which doubles the load time, so only
+       ``acl_capacity_clustered`` loads its tables through the window. The
+       other shapes are preloaded.
+   * - Preloaded first tables
+     - The preload writes the tables by hierarchical reference, so its
+       writes bypass the register window and the update engine. Its
+       read-back compares a sample, and rule values, cares and label halves
+       cannot be read back at all, so these are checked only by
+       classification. RULE_VALID is read at every 43rd index, which meets
+       only one or two valid rules in the 48-rule set of
+       ``acl_preload_classify``. A READ returns only the next epoch's copy of
+       a flop table, so the epoch-0 copies are not compared, and the retire
+       copy of the FLIP that follows the preload overwrites them. The
+       smallest build no longer loads 8,192 prefixes through the window in
+       ``make test``. Its largest window load is ``acl_reencode_min`` (1,000
+       destination prefixes and 2,048 rules). The preload does not support
+       the macro build.
    * - Full command FIFO at the top
      - A push and a pop on a full command FIFO cannot happen through the
        ports, because the window drops a command write while FIFO_FREE is

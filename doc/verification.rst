@@ -144,6 +144,9 @@ behaviour.
        overflow, the halt discarding a FLIP, the flush on clearing, recovery
    * - ``acl_basic_classify``
      - A random rule set loaded through the host, random keys at full rate
+   * - ``acl_preload_classify``
+     - ``acl_basic_classify`` with its tables preloaded (below), the quick
+       check of the preload and its read-back
    * - ``acl_throughput``
      - Keys per cycle with no updates and with one write every 64 cycles,
        latency
@@ -157,7 +160,9 @@ behaviour.
      - Full re-encode of 1,000 referenced prefixes with 2,048 rules under
        full-rate traffic
    * - ``acl_capacity_*``
-     - 8,192 prefixes per direction in each capacity shape
+     - 8,192 prefixes per direction in each capacity shape.
+       ``acl_capacity_clustered`` loads both tries through the window, the
+       other shapes are preloaded
    * - ``acl_corners``
      - /0 and /128, port ranges at 0 and 65535, full range, lo above hi, key
        under an ancestor against a rule on a zero-extended descendant label,
@@ -183,6 +188,87 @@ behaviour.
        beside a FIFO_FREE read at every offset around the first pop once
        the sink resumes. The answer, STATUS and the written entry must agree
        with the FIFO_FREE value of that cycle
+
+Preloaded tables
+----------------
+
+A first load of 8,192 prefixes through the register window takes 1.1 to 1.6
+million cycles of slot writes, most of the run time of a test that loads a
+full trie. Tests given ``+PRELOAD`` therefore write their first tables
+straight into the design. The host model stages the load as for the window,
+and the testbench replays its DATA and CMD writes, the retire writes behind
+the FLIP included, into the final image of every table entry. In one step
+between two clock edges, after init done and with no key in flight, it then
+writes each image by hierarchical reference into the SRAM models (through
+their address scramble) and the table flops:
+
+* trie words, result entries and both roots of each trie,
+* rules, with the valid bit and the label half of both epochs,
+* actions, class entries, default masks, ranges and both default actions.
+
+The tables then stand as a window load followed by its retire copy and retire
+writes would leave them, except that epoch 0 is still current. A FLIP through
+the window makes epoch 1 current, as after a window load. The counter clears
+of the load are skipped, because init has cleared every counter. A write in
+the load that a first load never makes (RULE_VALID, a READ other than a
+counter clear, a FLIP) fails the test. The preload is the only testbench code
+that names storage inside the RTL, and every value it writes comes from the
+host model. Only the behavioural SRAM models are written, so a testbench
+built with ``CAY_USE_MACROS`` fails any test that asks for a preload.
+``dv/tb/cay_acl_tb.vlt`` waives the Verilator warning about a second writer
+for the flops it names.
+
+Before the FLIP, the testbench reads a sample of every table back through the
+window and compares it with the images: three trie words per used stage of
+each trie (first, middle and last used word), 32 results per trie spread over
+the used indices, each root, the RULE_VALID bits of both epochs of every 43rd
+rule index, 32 actions, and every class entry, default mask, range and the
+default action. Rule values, cares and label halves cannot be read back (a
+READ of RULE is invalid), so they are checked by classification, which every
+preloaded test runs end to end against the reference model after the load.
+
+The first tables of these tests are preloaded: ``acl_capacity_host_per_64``,
+``acl_capacity_hosts_in_32``, ``acl_capacity_two_hosts``,
+``acl_capacity_min``, ``acl_churn_*`` (both builds), ``acl_reencode``,
+``acl_reencode_full``,
+``acl_reencode_full_min``, ``acl_rule_churn``, ``acl_rule_churn_min`` and
+``acl_preload_classify`` (both builds). Every change after the first load
+still goes through the window. ``acl_capacity_clustered`` keeps the full load
+through the window in the default build: 8,192 destination and 8,192 source
+prefixes and 2,048 rules, classified end to end. It is now the longest test,
+so it carries the longest ``timeout=`` and starts first. In the smallest build
+``acl_reencode_min`` keeps its load of 2,048 rules and 1,000 prefixes through
+the window. The long variants in ``dv/tests/list_long.txt`` also load through
+the window.
+
+PRELOAD_TIMES
+
+Deliberate test bugs show that the read-back catches a wrong preload. They
+were planted in a copy of the testbench, never in the tree, and each was run
+with ``acl_preload_classify``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Read-back
+     - Classification
+     - Outcome
+   * - Trie words written one stage too deep
+     - 20 of 173 entries differ
+     - 5,692 mismatches
+     - Fails
+   * - Trie words without their epoch-0 valid bit
+     - 14 of 173 entries differ
+     - No mismatch, because epoch 1 is current after the FLIP
+     - Fails
+   * - Rules valid in epoch 1 only
+     - 2 of 173 entries differ
+     - No mismatch, because the retire copy sets the epoch-0 bit
+     - Fails
+
+The second fault would only show at a later FLIP back to epoch 0, and the
+retire copy repairs the third, so only the read-back catches them.
 
 Cover points
 ------------
@@ -301,8 +387,9 @@ equivalent in 10 s.
 
 The whole run missed the half hour that CI aims at by about 7 minutes. The
 length is set by ``make test``, whose twelve change tests at capacity each
-load an 8,192-prefix trie (1.1 to 1.6 million cycles) and took 572 s to
-1,160 s each beside the mutants. The test wall times of that run add up to
+loaded an 8,192-prefix trie through the window (1.1 to 1.6 million cycles) and
+took 572 s to 1,160 s each beside the mutants. They now preload their first
+tables (Preloaded tables, above). The test wall times of that run add up to
 12,864 s and the mutant times to 6,839 s, each mutant on two cores, so a run on
 two cores needs several hours of work at that load and would not fit the
 two-hour limit of CI. A run on two cores (``taskset -c 0,1``) was started and
