@@ -58,7 +58,7 @@ assertions still run in every simulation.
      - ``cay_update_engine``
      - smtbmc yices, k-induction
      - Unbounded (induction at k = 4)
-     - As ``cay_engine_epoch``, full 1,056-bit slot bus
+     - As ``cay_engine_epoch``, slot bus copy of 1,040 data bits
    * - ``cay_window``
      - ``cay_reg_window``
      - abc pdr
@@ -138,6 +138,16 @@ does, and ties the key epoch to ``epoch_o``. The result stream is assumed to
 return only keys that are in flight, in key order, and each within 8 cycles of
 its accept (``ReturnBound``). The engine's own in-flight counters are not read.
 The wrapper keeps its own per epoch.
+
+The engine holds one copy of the slot bus per group of tables, each on a
+clock gated by ``cay_clock_gate``. The proofs run on one global clock, so the
+two engine proofs hold ``clk_i`` low, which keeps every gate latch open, and
+``formalff -declockgate`` turns each gated register into one that loads with
+its gate enable. The copies are identical registers, and the script lets
+``opt_merge`` fold them together before the proof. The properties read the
+destination trie's near copy, the widest one. That every copy holds the same
+value is checked by the engine's own assertions (``CopyControlAgrees_A``,
+``CopyDataAgrees_A``) in every simulation.
 
 The epoch properties are proved by ``cay_engine_epoch``.
 

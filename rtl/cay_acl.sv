@@ -59,7 +59,10 @@ module cay_acl
   logic                              init_done;
   logic                              slot_req;
   logic                              slot_grant;
-  cay_slot_bus_t                     slot_bus;
+  // Without the source trie or the ranges their slot bus copies have no reader
+  /* verilator lint_off UNUSEDSIGNAL */
+  cay_slot_bus_t  [  SlotCopies-1:0] slot_bus;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                              key_accept;
   logic                              key_accept_epoch;
   logic                              result_fire;
@@ -127,7 +130,7 @@ module cay_acl
       .credit_return_i(result_fire),
       .accept_o       (key_accept),
       .accept_epoch_o (key_accept_epoch),
-      .slot_bus_i     (slot_bus),
+      .slot_bus_i     (slot_bus[SlotCopyFrontEnd]),
       .retire_i       (retire),
       .rd_valid_o     (frontend_rd_valid),
       .rd_data_o      (frontend_rd_data),
@@ -143,17 +146,18 @@ module cay_acl
         .Words    (TrieWords),
         .Results  (TrieResults)
     ) u_src_trie (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .epoch_i      (epoch),
-        .ctl_i        (trie_req.ctl),
-        .addr_i       (trie_req.src_addr),
-        .label_o      (src_label),
-        .slot_bus_i   (slot_bus),
-        .retire_i     (retire),
-        .rd_valid_o   (src_trie_rd_valid),
-        .rd_data_o    (src_trie_rd_data),
-        .epoch_fault_o(src_epoch_fault)
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .epoch_i        (epoch),
+        .ctl_i          (trie_req.ctl),
+        .addr_i         (trie_req.src_addr),
+        .label_o        (src_label),
+        .slot_bus_near_i(slot_bus[SlotCopySrcNear]),
+        .slot_bus_far_i (slot_bus[SlotCopySrcFar]),
+        .retire_i       (retire),
+        .rd_valid_o     (src_trie_rd_valid),
+        .rd_data_o      (src_trie_rd_data),
+        .epoch_fault_o  (src_epoch_fault)
     );
   end else begin : gen_no_src_trie
     assign src_label         = '0;
@@ -168,17 +172,18 @@ module cay_acl
       .Words    (TrieWords),
       .Results  (TrieResults)
   ) u_dst_trie (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .epoch_i      (epoch),
-      .ctl_i        (trie_req.ctl),
-      .addr_i       (trie_req.dst_addr),
-      .label_o      (dst_label),
-      .slot_bus_i   (slot_bus),
-      .retire_i     (retire),
-      .rd_valid_o   (dst_trie_rd_valid),
-      .rd_data_o    (dst_trie_rd_data),
-      .epoch_fault_o(dst_epoch_fault)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .epoch_i        (epoch),
+      .ctl_i          (trie_req.ctl),
+      .addr_i         (trie_req.dst_addr),
+      .label_o        (dst_label),
+      .slot_bus_near_i(slot_bus[SlotCopyDstNear]),
+      .slot_bus_far_i (slot_bus[SlotCopyDstFar]),
+      .retire_i       (retire),
+      .rd_valid_o     (dst_trie_rd_valid),
+      .rd_data_o      (dst_trie_rd_data),
+      .epoch_fault_o  (dst_epoch_fault)
   );
 
   // Port range encoder
@@ -190,7 +195,7 @@ module cay_acl
         .req_i      (range_req),
         .src_range_o(src_range),
         .dst_range_o(dst_range),
-        .slot_bus_i (slot_bus),
+        .slot_bus_i (slot_bus[SlotCopyRange]),
         .retire_i   (retire),
         .rd_valid_o (range_rd_valid),
         .rd_data_o  (range_rd_data)
@@ -216,7 +221,7 @@ module cay_acl
       .dst_label_i   (dst_label),
       .src_range_i   (src_range),
       .dst_range_i   (dst_range),
-      .slot_bus_i    (slot_bus),
+      .slot_bus_i    (slot_bus[SlotCopyMatch]),
       .retire_i      (retire),
       .rd_valid_o    (array_rd_valid),
       .rd_data_o     (array_rd_data),
@@ -236,7 +241,7 @@ module cay_acl
       .result_valid_o(result_valid_o),
       .result_ready_i(result_ready_i),
       .result_o      (result_o),
-      .slot_bus_i    (slot_bus),
+      .slot_bus_i    (slot_bus[SlotCopyMatch]),
       .retire_i      (retire),
       .rd_valid_o    (resolve_rd_valid),
       .rd_data_o     (resolve_rd_data),
@@ -259,6 +264,7 @@ module cay_acl
   ) u_engine (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .test_en_i      (test_en_i),
       .cmd_valid_i    (cmd_valid),
       .cmd_ready_o    (cmd_ready),
       .cmd_i          (cmd),

@@ -381,4 +381,37 @@ package cay_acl_pkg;
   localparam int unsigned TrieResultBits = $bits(cay_trie_result_t);
   localparam int unsigned TrieRootBits = $bits(cay_trie_root_t);
 
+  // Slot bus copies, one per group of tables. The engine loads every copy
+  // from the same command, and each copy carries only the data bits that its
+  // tables take, so that no copy drives more than about 32 loads.
+  typedef enum logic [2:0] {
+    SlotCopySrcNear  = 3'd0,
+    SlotCopySrcFar   = 3'd1,
+    SlotCopyDstNear  = 3'd2,
+    SlotCopyDstFar   = 3'd3,
+    SlotCopyFrontEnd = 3'd4,
+    SlotCopyRange    = 3'd5,
+    SlotCopyMatch    = 3'd6
+  } cay_slot_copy_e;
+
+  localparam int unsigned SlotCopies = 7;
+
+  // The near copy of a trie serves the root and stages 1 to 8, the far copy
+  // stages 9 to 15 and the result table
+  localparam int unsigned SlotNearStages = 8;
+
+  function automatic int unsigned max_bits(int unsigned a, int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Data bits of each copy
+  function automatic int unsigned slot_copy_bits(cay_slot_copy_e copy);
+    unique case (copy)
+      SlotCopyFrontEnd: return max_bits(ClassEntryBits, BankCount);
+      SlotCopyRange:    return $bits(cay_range_t);
+      SlotCopyMatch:    return max_bits(RuleWriteBits, ActionWidth);
+      default:          return max_bits(max_bits(TrieWordWidth, TrieRootBits), TrieResultBits);
+    endcase
+  endfunction
+
 endpackage

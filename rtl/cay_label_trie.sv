@@ -15,7 +15,8 @@ module cay_label_trie
     input  cay_pipe_ctl_t                 ctl_i,
     input  logic          [AddrWidth-1:0] addr_i,
     output cay_label_t                    label_o,
-    input  cay_slot_bus_t                 slot_bus_i,
+    input  cay_slot_bus_t                 slot_bus_near_i,
+    input  cay_slot_bus_t                 slot_bus_far_i,
     input  logic                          retire_i,
     output logic                          rd_valid_o,
     output cay_rdata_t                    rd_data_o,
@@ -48,7 +49,7 @@ module cay_label_trie
       .table_i   (RootTable),
       .epoch_i   (epoch_i),
       .retire_i  (retire_i),
-      .slot_bus_i(slot_bus_i),
+      .slot_bus_i(slot_bus_near_i),
       .ctl_i     (ctl_i),
       .addr_i    (addr_i),
       .state_o   (state[1]),
@@ -67,7 +68,7 @@ module cay_label_trie
         .rst_ni    (rst_ni),
         .stage_i   (StageIndexWidth'(s)),
         .table_i   (TrieTable),
-        .slot_bus_i(slot_bus_i),
+        .slot_bus_i((s <= SlotNearStages) ? slot_bus_near_i : slot_bus_far_i),
         .state_i   (state[s]),
         .state_o   (state[s+1]),
         .rd_valid_o(stage_rd_valid[s]),
@@ -82,7 +83,7 @@ module cay_label_trie
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .table_i      (ResultTable),
-      .slot_bus_i   (slot_bus_i),
+      .slot_bus_i   (slot_bus_far_i),
       .ctl_i        (state[StageCount].flags.ctl),
       .hit_i        (state[StageCount].flags.hit),
       .take_i       (state[StageCount].flags.take),
@@ -115,7 +116,7 @@ module cay_label_trie
   `CAY_ASSERT(ReadDataQuiet_A, !rd_valid_o |-> rd_data_o == '0)
   `CAY_ASSERT(
       TrieSlotStage_A,
-      ctl_i.slot && (slot_bus_i.op != SlotIdle) && (slot_bus_i.table_id == TrieTable) |-> slot_bus_i.index[StageAddrWidth+:StageIndexWidth] != '0)
+      ctl_i.slot && (slot_bus_near_i.op != SlotIdle) && (slot_bus_near_i.table_id == TrieTable) |-> slot_bus_near_i.index[StageAddrWidth+:StageIndexWidth] != '0)
   `CAY_ASSERT(LabelLength_A, label_o.len <= LabelLenWidth'(LabelWidth))
   `CAY_ASSERT(LabelZeroForBubbles_A, !$past(state[StageCount].flags.ctl.valid, 2)
                                      |-> (label_o == '0 && !epoch_fault_o))

@@ -13,6 +13,7 @@ module cay_update_engine
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_en_i,
 
     // Command FIFO, first-word fall-through
     input  logic           cmd_valid_i,
@@ -22,9 +23,9 @@ module cay_update_engine
     input  logic           flush_i,
 
     // Update slots
-    output logic          slot_req_o,
-    input  logic          slot_grant_i,
-    output cay_slot_bus_t slot_bus_o,
+    output logic                           slot_req_o,
+    input  logic                           slot_grant_i,
+    output cay_slot_bus_t [SlotCopies-1:0] slot_bus_o,
 
     // Epoch and drain
     output logic epoch_o,
@@ -54,38 +55,39 @@ module cay_update_engine
   localparam int unsigned TrieWordBits = StageAddrWidth;
   localparam int unsigned TrieStageLsb = TrieWordBits;
   localparam int unsigned TrieStageMsb = TrieStageLsb + StageIndexWidth - 1;
+  localparam int unsigned ControlBits = $bits(cay_slot_bus_t) - StagingBits;
 
   typedef logic [InFlightWidth-1:0] in_flight_t;
 
   // Declare registers
-  logic          [ StagingWords-1:0][31:0] staging_q;
-  cay_slot_bus_t                           bus_d;
-  cay_slot_bus_t                           bus_q;
-  logic                                    slot_req_q;
-  logic                                    granted_q;
-  logic          [    HoldWidth-1:0]       hold_count_q;
-  logic                                    epoch_q;
-  logic                                    drain_q;
-  logic                                    retire_q;
-  in_flight_t    [              1:0]       in_flight_q;
-  logic                                    read_pending_q;
-  cay_rdata_t                              readback_q;
-  logic                                    readback_set_q;
-  logic                                    err_invalid_q;
-  logic                                    err_range_q;
-  logic                                    err_discarded_q;
+  logic         [ StagingWords-1:0][31:0] staging_q;
+  cay_slot_op_e                           op_d;
+  cay_slot_op_e                           op_q;
+  logic                                   slot_req_q;
+  logic                                   granted_q;
+  logic         [    HoldWidth-1:0]       hold_count_q;
+  logic                                   epoch_q;
+  logic                                   drain_q;
+  logic                                   retire_q;
+  in_flight_t   [              1:0]       in_flight_q;
+  logic                                   read_pending_q;
+  cay_rdata_t                             readback_q;
+  logic                                   readback_set_q;
+  logic                                   err_invalid_q;
+  logic                                   err_range_q;
+  logic                                   err_discarded_q;
 
   // Decode the command
-  cay_cmd_reg_t                            command;
-  cay_table_e                              table_code;
-  logic          [CmdIndexWidth-1:0]       index;
-  logic                                    is_write;
-  logic                                    is_read;
-  logic                                    is_flip;
-  logic                                    table_known;
-  logic                                    table_present;
-  logic                                    command_invalid;
-  logic                                    index_bad;
+  cay_cmd_reg_t                           command;
+  cay_table_e                             table_code;
+  logic         [CmdIndexWidth-1:0]       index;
+  logic                                   is_write;
+  logic                                   is_read;
+  logic                                   is_flip;
+  logic                                   table_known;
+  logic                                   table_present;
+  logic                                   command_invalid;
+  logic                                   index_bad;
 
   assign command    = cay_cmd_reg_t'(cmd_i.payload);
   assign table_code = cay_table_e'(command.table_id);
@@ -164,7 +166,7 @@ module cay_update_engine
   // Errors of the last cycle count as a halt too, because the status bit that raises halt_i
   // is registered in the window and the next entry can be at the head already.
   assign halt = halt_i || err_invalid_q || err_range_q || err_discarded_q;
-  assign slot_held = (bus_q.op != SlotIdle);
+  assign slot_held = (op_q != SlotIdle);
 
   // Keep the head entry in the FIFO during a flush and while the drain runs
   assign cmd_ready_o = cmd_valid_i && !flush_i && !drain_q
@@ -179,9 +181,8 @@ module cay_update_engine
   assign start_read = pop_command && command_ok && is_read;
   assign start_flip = pop_command && command_ok && is_flip;
 
-  // Load the wide bus fields on every command popped while the bus is idle. This keeps the
-  // command decode off the enable of about a thousand flops, and the op field stays idle
-  // unless a slot starts.
+  // Open the slot bus gates on every command popped while the bus is idle, so that the command
+  // checks stay off the gate enables. The op field stays idle unless a slot starts.
   assign load_bus = pop && (cmd_i.kind == EntryCommand) && !slot_held;
   assign release_slot = granted_q && (hold_count_q == HoldLast);
 
@@ -196,31 +197,26 @@ module cay_update_engine
     end
   end
 
-  // Build the next slot bus
+  // Choose the next slot operation
   always_comb begin
-    bus_d = bus_q;
+    op_d = op_q;
     if (release_slot) begin
-      bus_d.op = SlotIdle;
+      op_d = SlotIdle;
     end
     if (load_bus) begin
-      bus_d.op       = start_write ? SlotWrite : (start_read ? SlotRead : SlotIdle);
-      bus_d.table_id = table_code;
-      bus_d.clear    = command.clear;
-      bus_d.epoch    = !epoch_q;
-      bus_d.index    = index;
-      bus_d.data     = staging_q;
+      op_d = start_write ? SlotWrite : (start_read ? SlotRead : SlotIdle);
     end
   end
 
-  // Hold the slot bus from the grant
+  // Hold the slot from the grant
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bus_q        <= '0;
+      op_q         <= SlotIdle;
       slot_req_q   <= 1'b0;
       granted_q    <= 1'b0;
       hold_count_q <= '0;
     end else begin
-      bus_q      <= bus_d;
+      op_q       <= op_d;
       slot_req_q <= start_write || start_read;
       if (slot_grant_i) begin
         granted_q    <= 1'b1;
@@ -231,6 +227,84 @@ module cay_update_engine
       end else if (granted_q) begin
         hold_count_q <= hold_count_q + 1'b1;
       end
+    end
+  end
+
+  // Drive one copy of the slot bus per group of tables. Each copy sits behind its own clock
+  // gate, opened only by load_bus, instead of a hold mux, so that load_bus drives seven gates
+  // and every bus bit drives only the tables of its group.
+  cay_slot_bus_t widest_copy;
+
+  // The last staging word is wider than the tail of the widest table image
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [StagingBits-1:0] staging_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign staging_bits = staging_q;
+  assign widest_copy  = slot_bus_o[SlotCopyDstNear];
+
+  for (genvar c = 0; c < SlotCopies; c++) begin : gen_copy
+    localparam cay_slot_copy_e Copy = cay_slot_copy_e'(c);
+    localparam int unsigned DataBits = slot_copy_bits(Copy);
+    localparam bit Used = (SrcTrieEn || !(Copy inside {SlotCopySrcNear, SlotCopySrcFar}))
+                        && (PortRangeEn || (Copy != SlotCopyRange));
+
+    if (Used) begin : gen_used
+      logic                             bus_clk;
+      cay_slot_op_e                     op_copy_q;
+      cay_table_e                       table_q;
+      logic                             clear_q;
+      logic                             epoch_copy_q;
+      logic         [CmdIndexWidth-1:0] index_q;
+      logic         [     DataBits-1:0] data_q;
+
+      cay_clock_gate u_gate (
+          .clk_i    (clk_i),
+          .en_i     (load_bus),
+          .test_en_i(test_en_i),
+          .clk_o    (bus_clk)
+      );
+
+      // Keep every copy, or synthesis merges the identical registers back into one
+      (* keep *)
+      always_ff @(posedge bus_clk or negedge rst_ni) begin
+        if (!rst_ni) begin
+          table_q      <= TableClass;
+          clear_q      <= 1'b0;
+          epoch_copy_q <= 1'b0;
+          index_q      <= '0;
+          data_q       <= '0;
+        end else begin
+          table_q      <= table_code;
+          clear_q      <= command.clear;
+          epoch_copy_q <= !epoch_q;
+          index_q      <= index;
+          data_q       <= staging_bits[DataBits-1:0];
+        end
+      end
+
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          op_copy_q <= SlotIdle;
+        end else begin
+          op_copy_q <= op_d;
+        end
+      end
+
+      assign slot_bus_o[c].op       = op_copy_q;
+      assign slot_bus_o[c].table_id = table_q;
+      assign slot_bus_o[c].clear    = clear_q;
+      assign slot_bus_o[c].epoch    = epoch_copy_q;
+      assign slot_bus_o[c].index    = index_q;
+      assign slot_bus_o[c].data     = StagingBits'(data_q);
+
+      // Check that every copy holds the widest one's bus
+      `CAY_ASSERT(CopyControlAgrees_A,
+                  slot_bus_o[c][StagingBits+:ControlBits] == widest_copy[StagingBits+:ControlBits])
+      `CAY_ASSERT(CopyDataAgrees_A, data_q == widest_copy.data[DataBits-1:0])
+    end else begin : gen_unused
+      assign slot_bus_o[c] = '0;
     end
   end
 
@@ -306,7 +380,6 @@ module cay_update_engine
 
   // Drive outputs
   assign slot_req_o      = slot_req_q;
-  assign slot_bus_o      = bus_q;
   assign epoch_o         = epoch_q;
   assign retire_o        = retire_q;
   assign readback_o      = readback_q;
@@ -334,8 +407,13 @@ module cay_update_engine
   `CAY_ASSERT(BusStableWhileHeld_A, slot_held |=> !slot_held || $stable(slot_bus_o))
   `CAY_ASSERT(HoldLength_A, slot_grant_i |-> slot_held [* SlotHoldCycles] ##1 !slot_held)
   `CAY_ASSERT(RequestsSpaced_A, slot_req_o |=> !slot_req_o [* SlotHoldCycles + 1])
-  `CAY_ASSERT(RequestCarriesOp_A, slot_req_o |-> (bus_q.op == SlotWrite) || (bus_q.op == SlotRead))
-  `CAY_ASSERT(BusEpochNext_A, slot_held |-> slot_bus_o.epoch == !epoch_q)
+  `CAY_ASSERT(RequestCarriesOp_A, slot_req_o |-> (op_q == SlotWrite) || (op_q == SlotRead))
+  `CAY_ASSERT(BusEpochNext_A, slot_held |-> slot_bus_o[SlotCopyDstNear].epoch == !epoch_q)
+  `CAY_ASSERT(BusOpAgrees_A, widest_copy.op == op_q)
+  `CAY_ASSERT(BusLoadedAtStart_A, !load_bus |=> $stable(slot_bus_o[SlotCopyDstNear].data))
+  `CAY_ASSERT_INIT(DstNearWidest_A, slot_copy_bits(SlotCopyDstNear) == max_bits(
+                   max_bits(slot_copy_bits(SlotCopyFrontEnd), slot_copy_bits(SlotCopyRange)),
+                   max_bits(slot_copy_bits(SlotCopyMatch), slot_copy_bits(SlotCopySrcNear))))
 
   // Check flip, drain and retire
   `CAY_ASSERT(FlipWhenIdle_A, start_flip |-> !slot_held && !drain_q)

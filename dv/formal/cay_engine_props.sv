@@ -29,22 +29,23 @@ module cay_engine_props
   localparam int unsigned DrainWidth = $clog2(DrainBound + 2);
   localparam int unsigned FlipWaitWidth = $clog2(FlipWaitBound + 2);
 
-  logic          cmd_ready;
-  logic          slot_req;
-  logic          slot_grant;
-  cay_slot_bus_t slot_bus;
-  logic          epoch;
-  logic          retire;
-  cay_rdata_t    readback;
-  logic          readback_set;
-  logic          err_invalid;
-  logic          err_range;
-  logic          err_discarded;
-  logic          busy;
-  logic          drain_pending;
+  logic                           cmd_ready;
+  logic                           slot_req;
+  logic                           slot_grant;
+  cay_slot_bus_t [SlotCopies-1:0] slot_copies;
+  cay_slot_bus_t                  slot_bus;
+  logic                           epoch;
+  logic                           retire;
+  cay_rdata_t                     readback;
+  logic                           readback_set;
+  logic                           err_invalid;
+  logic                           err_range;
+  logic                           err_discarded;
+  logic                           busy;
+  logic                           drain_pending;
 
   // Grant every slot in the cycle after its request, as the front end does
-  logic          request_q;
+  logic                           request_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -62,6 +63,7 @@ module cay_engine_props
   ) u_engine (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .test_en_i      (1'b0),
       .cmd_valid_i    (cmd_valid_i),
       .cmd_ready_o    (cmd_ready),
       .cmd_i          (cmd_i),
@@ -69,7 +71,7 @@ module cay_engine_props
       .flush_i        (flush_i),
       .slot_req_o     (slot_req),
       .slot_grant_i   (slot_grant),
-      .slot_bus_o     (slot_bus),
+      .slot_bus_o     (slot_copies),
       .epoch_o        (epoch),
       .retire_o       (retire),
       .accept_i       (accept_i),
@@ -86,6 +88,8 @@ module cay_engine_props
       .busy_o         (busy),
       .drain_pending_o(drain_pending)
   );
+
+  assign slot_bus = slot_copies[SlotCopyDstNear];
 
   // Decode a FLIP taken with no error pending
   cay_cmd_reg_t command;
@@ -210,6 +214,13 @@ module cay_engine_props
 
 `ifdef FORMAL
 
+  // Hold clk_i low, so that the engine's clock gate latches pass their enables in the same
+  // step. The proofs use one global clock, and formalff -declockgate turns each gated register
+  // into one with that enable.
+  always_comb begin
+    assume (!clk_i);
+  end
+
   // Start in reset
   logic first_q = 1'b1;
 
@@ -297,7 +308,10 @@ module cay_engine_props
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         flip_wait_q <= FlipWaitWidth'(FlipWaitBound));
 
-    // Tie the hold timer and the wait counter to the engine state, for induction
+    // Tie the hold timer, the wait counter and the bus copies to the engine state, for
+    // induction
+    CopyOpAgrees_P :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_bus.op == u_engine.op_q);
     HoldActive_P :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !held || (slot_bus.op != SlotIdle));
     HoldRange_P :
@@ -368,8 +382,9 @@ module cay_engine_props
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_req |-> slot_bus.op inside {SlotWrite, SlotRead});
   BusStableWhileHeld_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_req |=> $stable(slot_bus) [* SlotHoldCycles]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_req |=> $stable(
+      slot_bus
+  ) [* SlotHoldCycles]);
   BusEpochNext_P :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (held || slot_req) |-> slot_bus.epoch == !epoch);

@@ -39,30 +39,34 @@ module cay_engine_tb
     $display("[%0d] ERROR (%s): %s", cycle, phase, message);
   endtask
 
-  // Connect the engine
-  logic           cmd_valid;
-  logic           cmd_ready;
-  cay_cmd_entry_t cmd;
-  logic           halt;
-  logic           flush;
-  logic           slot_req;
-  logic           slot_grant;
-  cay_slot_bus_t  slot_bus;
-  logic           epoch;
-  logic           retire;
-  logic           accept;
-  logic           accept_epoch;
-  logic           result_fire;
-  logic           result_epoch;
-  logic           rd_valid;
-  cay_rdata_t     rd_data;
-  cay_rdata_t     readback;
-  logic           readback_set;
-  logic           err_invalid;
-  logic           err_range;
-  logic           err_discarded;
-  logic           busy;
-  logic           drain_pending;
+  // Connect the engine. The destination near copy of the slot bus carries the widest data,
+  // and the engine asserts that every other copy agrees with it.
+  localparam int unsigned WidestCopyBits = slot_copy_bits(SlotCopyDstNear);
+
+  logic                            cmd_valid;
+  logic                            cmd_ready;
+  cay_cmd_entry_t                  cmd;
+  logic                            halt;
+  logic                            flush;
+  logic                            slot_req;
+  logic                            slot_grant;
+  cay_slot_bus_t  [SlotCopies-1:0] slot_copies;
+  cay_slot_bus_t                   slot_bus;
+  logic                            epoch;
+  logic                            retire;
+  logic                            accept;
+  logic                            accept_epoch;
+  logic                            result_fire;
+  logic                            result_epoch;
+  logic                            rd_valid;
+  cay_rdata_t                      rd_data;
+  cay_rdata_t                      readback;
+  logic                            readback_set;
+  logic                            err_invalid;
+  logic                            err_range;
+  logic                            err_discarded;
+  logic                            busy;
+  logic                            drain_pending;
 
   cay_update_engine #(
       .SrcTrieEn  (SrcTrieEn),
@@ -73,6 +77,7 @@ module cay_engine_tb
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .test_en_i      (1'b0),
       .cmd_valid_i    (cmd_valid),
       .cmd_ready_o    (cmd_ready),
       .cmd_i          (cmd),
@@ -80,7 +85,7 @@ module cay_engine_tb
       .flush_i        (flush),
       .slot_req_o     (slot_req),
       .slot_grant_i   (slot_grant),
-      .slot_bus_o     (slot_bus),
+      .slot_bus_o     (slot_copies),
       .epoch_o        (epoch),
       .retire_o       (retire),
       .accept_i       (accept),
@@ -97,6 +102,8 @@ module cay_engine_tb
       .busy_o         (busy),
       .drain_pending_o(drain_pending)
   );
+
+  assign slot_bus = slot_copies[SlotCopyDstNear];
 
   // Stamp each key with the epoch of its accept cycle, as the front end does
   assign accept_epoch = epoch;
@@ -331,7 +338,7 @@ module cay_engine_tb
     bus.clear    = command.clear;
     bus.epoch    = !model_epoch;
     bus.index    = command.index;
-    bus.data     = staging;
+    bus.data     = staging & ({StagingBits{1'b1}} >> (StagingBits - WidestCopyBits));
     expected_slots.push_back(bus);
     expect_req = 1'b1;
     slot_held  = 1'b1;

@@ -42,33 +42,35 @@ module cay_trie_tb;
   cay_label_trie #(
       .Direction(1'b0)
   ) u_src (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .epoch_i      (epoch_i),
-      .ctl_i        (ctl_i),
-      .addr_i       (addr_i[0]),
-      .label_o      (label_o[0]),
-      .slot_bus_i   (slot_bus_i),
-      .retire_i     (retire_i),
-      .rd_valid_o   (rd_valid_o[0]),
-      .rd_data_o    (rd_data_o[0]),
-      .epoch_fault_o(epoch_fault_o[0])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .epoch_i        (epoch_i),
+      .ctl_i          (ctl_i),
+      .addr_i         (addr_i[0]),
+      .label_o        (label_o[0]),
+      .slot_bus_near_i(slot_bus_i),
+      .slot_bus_far_i (slot_bus_i),
+      .retire_i       (retire_i),
+      .rd_valid_o     (rd_valid_o[0]),
+      .rd_data_o      (rd_data_o[0]),
+      .epoch_fault_o  (epoch_fault_o[0])
   );
 
   cay_label_trie #(
       .Direction(1'b1)
   ) u_dst (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .epoch_i      (epoch_i),
-      .ctl_i        (ctl_i),
-      .addr_i       (addr_i[1]),
-      .label_o      (label_o[1]),
-      .slot_bus_i   (slot_bus_i),
-      .retire_i     (retire_i),
-      .rd_valid_o   (rd_valid_o[1]),
-      .rd_data_o    (rd_data_o[1]),
-      .epoch_fault_o(epoch_fault_o[1])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .epoch_i        (epoch_i),
+      .ctl_i          (ctl_i),
+      .addr_i         (addr_i[1]),
+      .label_o        (label_o[1]),
+      .slot_bus_near_i(slot_bus_i),
+      .slot_bus_far_i (slot_bus_i),
+      .retire_i       (retire_i),
+      .rd_valid_o     (rd_valid_o[1]),
+      .rd_data_o      (rd_data_o[1]),
+      .epoch_fault_o  (epoch_fault_o[1])
   );
 
   // Model and reference state
