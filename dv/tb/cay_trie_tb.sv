@@ -683,4 +683,14 @@ module cay_trie_tb;
 
   initial main_sequence();
 
+  // Stop a test that hangs. The test takes about 160,000 cycles.
+  initial begin
+    longint limit;
+    if (!$value$plusargs("MAX_CYCLES=%d", limit)) limit = 2_000_000;
+    wait (cycle >= limit);
+    $display("[%0d] ERROR: watchdog: test still running after %0d cycles", cycle, limit);
+    $display("TEST FAILED (watchdog)");
+    $finish;
+  end
+
 endmodule
