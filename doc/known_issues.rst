@@ -80,7 +80,8 @@ Targets and checks
        8,192-prefix trie through the window and took 572 s to 1,160 s each.
        These tests, four of the five capacity tests and ``acl_reencode`` now
        preload their first tables (``verification.rst``, Preloaded tables),
-       which cuts their simulated cycles by 70 to 85 percent. ``.ci/run`` has
+       which cuts their simulated cycles by 67 to 98 percent
+       (``make test``, figures in ``verification.rst``). ``.ci/run`` has
        not been run again since.
    * - CI on two cores
      - Not measured to the end. A run of ``.ci/run`` pinned to two cores

@@ -230,9 +230,8 @@ preloaded test runs end to end against the reference model after the load.
 The first tables of these tests are preloaded: ``acl_capacity_host_per_64``,
 ``acl_capacity_hosts_in_32``, ``acl_capacity_two_hosts``,
 ``acl_capacity_min``, ``acl_churn_*`` (both builds), ``acl_reencode``,
-``acl_reencode_full``,
-``acl_reencode_full_min``, ``acl_rule_churn``, ``acl_rule_churn_min`` and
-``acl_preload_classify`` (both builds). Every change after the first load
+``acl_reencode_full``, ``acl_reencode_full_min``, ``acl_rule_churn``,
+``acl_rule_churn_min`` and ``acl_preload_classify`` (both builds). Every change after the first load
 still goes through the window. ``acl_capacity_clustered`` keeps the full load
 through the window in the default build: 8,192 destination and 8,192 source
 prefixes and 2,048 rules, classified end to end. It is now the longest test,
@@ -241,7 +240,112 @@ so it carries the longest ``timeout=`` and starts first. In the smallest build
 the window. The long variants in ``dv/tests/list_long.txt`` also load through
 the window.
 
-PRELOAD_TIMES
+The table gives each changed test's wall time and its cycle count at the end,
+from ``make test TEST_ARGS="--jobs 3 ..."`` on the tree before the preload
+and after it. Both runs shared the machine with other jobs at a load average
+of 16 to 24, so the wall times are long and vary from run to run, while the
+cycle counts do not depend on the load. Before the preload,
+``acl_capacity_hosts_in_32`` and ``acl_capacity_clustered`` were stopped at
+their limit of 900 s. The 17 tests took 14,727 s together before (a time-out
+counted as 900 s) and 4,769 s after. The cycles fell by 67 to 98 percent,
+and what remains in the change tests is the changes themselves. The same
+after-run also passed ``acl_preload_classify``, ``acl_first_keys``,
+``acl_basic_classify`` and ``acl_flip_traffic`` in both builds and
+``acl_reencode_min``, 26 tests in all. CLUSTERED_RESULT
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Before, window load
+     - After, preload
+     - Cycles before
+     - Cycles after
+   * - ``acl_capacity_host_per_64``
+     - 853 s
+     - 23 s
+     - 1.24 M
+     - 0.02 M
+   * - ``acl_capacity_hosts_in_32``
+     - time-out at 900 s
+     - 26 s
+     - not reached
+     - 0.02 M
+   * - ``acl_capacity_two_hosts``
+     - 796 s
+     - 24 s
+     - 1.43 M
+     - 0.02 M
+   * - ``acl_capacity_min``
+     - 472 s
+     - 17 s
+     - 1.14 M
+     - 0.02 M
+   * - ``acl_churn_clustered``
+     - 864 s
+     - 494 s
+     - 1.76 M
+     - 0.39 M
+   * - ``acl_churn_host_per_64``
+     - 878 s
+     - 437 s
+     - 1.49 M
+     - 0.28 M
+   * - ``acl_churn_hosts_in_32``
+     - 1,316 s
+     - 765 s
+     - 2.06 M
+     - 0.42 M
+   * - ``acl_churn_two_hosts``
+     - 1,195 s
+     - 655 s
+     - 1.79 M
+     - 0.38 M
+   * - ``acl_churn_clustered_min``
+     - 953 s
+     - 359 s
+     - 1.69 M
+     - 0.34 M
+   * - ``acl_churn_host_per_64_min``
+     - 814 s
+     - 350 s
+     - 1.40 M
+     - 0.28 M
+   * - ``acl_churn_hosts_in_32_min``
+     - 1,356 s
+     - 483 s
+     - 1.96 M
+     - 0.43 M
+   * - ``acl_churn_two_hosts_min``
+     - 1,251 s
+     - 415 s
+     - 1.69 M
+     - 0.39 M
+   * - ``acl_reencode``
+     - 594 s
+     - 268 s
+     - 0.60 M
+     - 0.20 M
+   * - ``acl_reencode_full``
+     - 1,102 s
+     - 170 s
+     - 1.51 M
+     - 0.12 M
+   * - ``acl_reencode_full_min``
+     - 863 s
+     - 132 s
+     - 1.47 M
+     - 0.16 M
+   * - ``acl_rule_churn``
+     - 300 s
+     - 98 s
+     - 0.62 M
+     - 0.06 M
+   * - ``acl_rule_churn_min``
+     - 220 s
+     - 53 s
+     - 0.45 M
+     - 0.04 M
 
 Deliberate test bugs show that the read-back catches a wrong preload. They
 were planted in a copy of the testbench, never in the tree, and each was run
