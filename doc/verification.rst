@@ -251,7 +251,8 @@ counted as 900 s) and 4,769 s after. The cycles fell by 67 to 98 percent,
 and what remains in the change tests is the changes themselves. The same
 after-run also passed ``acl_preload_classify``, ``acl_first_keys``,
 ``acl_basic_classify`` and ``acl_flip_traffic`` in both builds and
-``acl_reencode_min``, 26 tests in all. CLUSTERED_RESULT
+``acl_reencode_min``, 26 tests in all. ``acl_capacity_clustered``, run
+alone after them with its new limit, passed in 1,001 s.
 
 .. list-table::
    :header-rows: 1
