@@ -118,23 +118,25 @@
     `CAY_TB_PRELOAD_TRIE(u_dut.u_dst_trie, preload_dst_trie, preload_dst_result, preload_dst_root)
   end
 
-  // Rule entries, valid and labelled alike in both epochs
-  for (genvar r = 0; r < RuleCount; r++) begin : gen_preload_rule
-    localparam int unsigned Bank = r / BankEntries;
-    localparam int unsigned Entry = r % BankEntries;
+  // Rule entries, valid and labelled alike in both epochs. Rule r sits in bank r / BankEntries
+  // at every size, and only the banks and entries of the build exist.
+  for (genvar b = 0; b < Banks; b++) begin : gen_preload_bank
+    for (genvar e = 0; e < BankRules; e++) begin : gen_preload_rule
+      localparam int unsigned RuleIndex = b * BankEntries + e;
 
-    always @(preload_go) begin
-      if (preload_rule.exists(r)) begin
-        automatic cay_rule_write_t w = preload_rule[r];
-        u_dut.u_array.gen_bank[Bank].u_bank.gen_entry[Entry].u_entry.valid_q = {2{w.valid}};
-        u_dut.u_array.gen_bank[Bank].u_bank.gen_entry[Entry].u_entry.value_q = w.value;
-        u_dut.u_array.gen_bank[Bank].u_bank.gen_entry[Entry].u_entry.care_q = w.care;
-        u_dut.u_array.gen_bank[Bank].u_bank.gen_entry[Entry].u_entry.label_value_q = {
-          2{w.label_value}
-        };
-        u_dut.u_array.gen_bank[Bank].u_bank.gen_entry[Entry].u_entry.label_care_q = {
-          2{w.label_care}
-        };
+      always @(preload_go) begin
+        if (preload_rule.exists(RuleIndex)) begin
+          automatic cay_rule_write_t w = preload_rule[RuleIndex];
+          u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.valid_q = {2{w.valid}};
+          u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.value_q = w.value;
+          u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.care_q = w.care;
+          u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.label_value_q = {
+            2{w.label_value}
+          };
+          u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.label_care_q = {
+            2{w.label_care}
+          };
+        end
       end
     end
   end
