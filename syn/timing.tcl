@@ -80,7 +80,8 @@ foreach path_end [find_timing_paths -path_delay max -path_group reg2reg -group_p
 # Paths that the architecture names
 if {$top eq "cay_acl"} {
   set banks [get_cells -hierarchical -quiet * -filter "ref_name == cay_tcam_bank"]
-  set slot_bus [concat [leaf_cells u_engine/bus_q*] [leaf_cells u_engine/slot_bus*]]
+  set slot_bus [get_cells -quiet u_engine/gen_copy*_q* \
+                  -filter "is_hierarchical == 0 && name !~ *u_gate*"]
   set encoders [concat [leaf_cells u_resolve/bank_found_q*] [leaf_cells u_resolve/bank_entry_q*]]
   set rule [concat [leaf_cells u_resolve/rule_q*] [leaf_cells u_resolve/rule_hit_q*]]
   set trie_pins [concat [get_pins -quiet u_*_trie/gen_stage*/*/*/addr_in*] \
@@ -93,7 +94,9 @@ if {$top eq "cay_acl"} {
   named_path "slot bus to tables" $slot_bus $clocked
   named_path "slot bus to banks" $slot_bus $banks
   named_path "hits to bank encoders" $banks $encoders
+  set trie_macros [get_cells -quiet u_*_trie/gen_stage*/*/* -filter "ref_name =~ fake*"]
   named_path "trie access" $stage_cells $trie_pins
+  named_path "trie data" $trie_macros $stage_cells
   named_path "root epoch select" $root_cells $root_cells
   named_path "counter bypass" $clocked $counter_cells
   named_path "window read mux" $clocked $window_read
@@ -111,11 +114,78 @@ if {$top eq "cay_acl"} {
   named_path "stage entry write" $bank_registers $entries
 }
 
+# Nets over the fan-out limit, grouped by net name with bit, instance and
+# Yosys numbers cut out. Each group shows its largest net and the worst path
+# through that net's driver.
+set fanout_limit 64
+set_max_fanout $fanout_limit [current_design]
+set fanout_file [file rootname $detail]_fanout.rpt
+report_check_types -max_fanout -violators -max_count 100000000 -no_line_splits > $fanout_file
+set fanout_groups [dict create]
+set file [open $fanout_file]
+foreach line [split [read $file] "\n"] {
+  if {![regexp {^(\S+)\s+\d+\s+(\d+)\s+-?[\d.]+ \(VIOLATED\)} $line -> driver loads]} {
+    continue
+  }
+  set pin [get_pins -quiet $driver]
+  if {[llength $pin] == 0} {
+    set pin [get_ports -quiet $driver]
+    set net $driver
+  } else {
+    set net [get_full_name [get_nets -of_objects $pin]]
+  }
+  regsub -all {\[[0-9]+\]} $net {[*]} key
+  regsub -all {_[0-9]+_} $key {_*_} key
+  if {[dict exists $fanout_groups $key]} {
+    lassign [dict get $fanout_groups $key] count largest largest_pin largest_net
+    incr count
+    if {$loads > $largest} {
+      set largest $loads
+      set largest_pin $pin
+      set largest_net $net
+    }
+    dict set fanout_groups $key [list $count $largest $largest_pin $largest_net]
+  } else {
+    dict set fanout_groups $key [list 1 $loads $pin $net]
+  }
+}
+close $file
+puts "fan-out limit $fanout_limit, [dict size $fanout_groups] groups"
+dict for {key group} $fanout_groups {
+  lassign $group count largest pin net
+  set paths [find_timing_paths -path_delay max -through $pin -sort_by_slack]
+  set slack [expr {[llength $paths] == 0 ? "none" : [format %.1f [get_property [lindex $paths 0] slack]]}]
+  puts "fanout $key | nets $count | loads $largest | slack $slack | $net"
+}
+
 # Abstract the block for the top-level run, without the port delays that
 # the top level supplies itself
 if {[info exists ::env(CAY_MODEL)] && $::env(CAY_MODEL) ne ""} {
   unset_input_delay -clock clk_i [all_inputs]
   unset_output_delay -clock clk_i [all_outputs]
+
+  # Zero the clock arc of every clock gate's AND cell, so that the model
+  # carries no clock latency. write_timing_model takes the latency through
+  # the gates from cell delays even for an ideal clock and subtracts it from
+  # every output arc, while the top-level run keeps the clock ideal.
+  set gate_arcs 0
+  foreach latch [get_cells -hierarchical -quiet * -filter "ref_name =~ DLL*"] {
+    set enable [get_nets -of_objects [get_pins -of_objects $latch -filter "direction == output"]]
+    foreach load [get_pins -of_objects $enable -filter "direction == input"] {
+      set gate [get_cells -of_objects $load]
+      if {![string match AND* [get_property $gate ref_name]]} {
+        continue
+      }
+      set output [get_pins -of_objects $gate -filter "direction == output"]
+      foreach input [get_pins -of_objects $gate -filter "direction == input"] {
+        if {[get_full_name $input] ne [get_full_name $load]} {
+          set_assigned_delay -cell -from $input -to $output 0
+          incr gate_arcs
+        }
+      }
+    }
+  }
+  puts "clock gate arcs zeroed $gate_arcs"
   write_timing_model -library_name ${top}_model -cell_name $top $::env(CAY_MODEL)
   puts "model $::env(CAY_MODEL)"
 }

@@ -16,6 +16,11 @@ POINT = re.compile(r"^\s+(?P<numbers>[-\d.\s]+?)\s+[\^v] (?P<pin>\S+)")
 FANOUT_LOADS = 32
 FANOUT_CAP = 40.0
 NO_PATH = re.compile(r"^path (?P<label>.+?) \| (no path|no cells matched)$")
+FANOUT_LINE = re.compile(
+    r"^fanout (?P<group>\S+) \| nets (?P<nets>\d+) \| loads (?P<loads>\d+)"
+    r" \| slack (?P<slack>-?[\d.]+|none) \| (?P<net>\S+)$")
+FANOUT_HEADER = re.compile(r"^fan-out limit (?P<limit>\d+), (?P<groups>\d+) groups$")
+GATE_ARCS = re.compile(r"^clock gate arcs zeroed (?P<arcs>\d+)$", re.M)
 STAT_ROW = re.compile(r"^\s+(\d+)\s+(\S+)\s+(\S+)$")
 
 # Labels each run must print, and those that may find no path
@@ -23,6 +28,7 @@ REQUIRED = {
     "cay_tcam_entry": ["group reg2reg"],
     "cay_acl": ["group reg2reg", "group in2reg", "group reg2out", "group in2out",
                 "slot bus to tables", "slot bus to banks", "hits to bank encoders", "trie access",
+                "trie data",
                 "root epoch select", "counter bypass", "window read mux", "stage operand load",
                 "stage bank encode", "stage cross encode"],
     BANK: ["group reg2reg", "stage compare", "stage entry write"],
@@ -106,7 +112,21 @@ def cells(stat):
 def read_log(log):
     paths = []
     missing = []
+    fanout = None
     for line in Path(log).read_text().splitlines():
+        found = FANOUT_HEADER.match(line)
+        if found:
+            fanout = {"limit": int(found.group("limit")), "groups": int(found.group("groups")),
+                      "items": []}
+            continue
+        found = FANOUT_LINE.match(line)
+        if found and fanout is not None:
+            item = found.groupdict()
+            item["nets"] = int(item["nets"])
+            item["loads"] = int(item["loads"])
+            item["slack"] = None if item["slack"] == "none" else float(item["slack"])
+            fanout["items"].append(item)
+            continue
         found = PATH_LINE.match(line)
         if found:
             item = found.groupdict()
@@ -117,7 +137,7 @@ def read_log(log):
         found = NO_PATH.match(line)
         if found:
             missing.append(found.group("label"))
-    return paths, missing, "== end" in Path(log).read_text()
+    return paths, missing, fanout, "== end" in Path(log).read_text()
 
 
 # Split the arrival of each detailed path into the delay of cells that drive
@@ -164,6 +184,7 @@ def report(stat, logs):
             f"{sum(a for _, a in macros.values()):.0f} um2")
 
     runs = {}
+    fanouts = {}
     for log in logs:
         text = Path(log).read_text()
         found = re.search(r"^== (\S+)$", text, re.M)
@@ -171,7 +192,14 @@ def report(stat, logs):
             problems.append(f"{log}: no run header")
             continue
         top = found.group(1)
-        paths, missing, ended = read_log(log)
+        paths, missing, fanout, ended = read_log(log)
+        if fanout is None:
+            problems.append(f"{top}: no fan-out list")
+        elif len(fanout["items"]) != fanout["groups"]:
+            problems.append(f"{top}: fan-out list has {len(fanout['items'])} of "
+                            f"{fanout['groups']} groups")
+        else:
+            fanouts[top] = fanout
         found = re.search(r"^detail (\S+)$", text, re.M)
         split_delays = fanout_split(found.group(1)) if found and Path(found.group(1)).exists() else {}
         for item in paths:
@@ -181,6 +209,10 @@ def report(stat, logs):
                 problems.append(f"{top}: no detail for {item['label']}")
         if not ended:
             problems.append(f"{log}: run did not finish")
+        if top == BANK and len(logs) > 1:
+            found = GATE_ARCS.search(text)
+            if not found or int(found.group("arcs")) == 0:
+                problems.append(f"{top}: no clock gate found for the timing model")
         labels = {item["label"] for item in paths}
         for label in REQUIRED.get(top, []):
             if label not in labels and not (label in OPTIONAL and label in missing):
@@ -219,6 +251,14 @@ def report(stat, logs):
             say(f"{item['label']:22} slack {item['slack']:7.1f}  arrival {item['arrival']:7.1f}  "
                 f"fan-out {item['fanout']:7.1f}  logic {item['arrival'] - item['fanout']:7.1f}  "
                 f"{item['start']} -> {item['end']}")
+
+    for top, fanout in fanouts.items():
+        say(f"== {top}: nets over {fanout['limit']} loads, by group (worst path through the "
+            f"largest net)")
+        for item in sorted(fanout["items"], key=lambda item: (item["slack"] is None,
+                                                              item["slack"] or 0.0)):
+            slack = "no path" if item["slack"] is None else f"{item['slack']:8.1f} ps"
+            say(f"{slack:>11}  {item['loads']:6} loads  {item['nets']:5} nets  {item['group']}")
 
     for problem in problems:
         say(f"FAILED: {problem}")
