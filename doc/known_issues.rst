@@ -15,34 +15,17 @@ Targets and checks
    * - Item
      - Status and reason
    * - Full-size timing at 450 MHz (``make synth``)
-     - Missed after two attempts. ``make synth`` now ends with a netlist of
-       the whole default build (4,153,122 cells) and a timing report, but the
-       worst register-to-register slack is -4,036 ps at 2,222 ps, before
-       placement. The ten worst paths start at the slot bus register of the
-       update engine. One inverter drives each slot bus data bit to 173
-       loads (703 fF, mostly trie macro write-data pins) and takes 4.5 ns
-       unbuffered, and the one AND-OR gate behind it takes 1.6 ns on that
-       slow edge. The first attempt showed -34,590 ps on the same bus, which
-       then drove every one of the 2,048 rule entries; the bank update
-       registers removed that load. The remaining fix is in the update
-       engine: hold the slot bus data in a clock-gated register without the
-       recirculating hold mux, with a copy per group of tables. A multicycle
-       exception for the bus was tried and not kept, because the hold mux
-       feeds the same net (-3,663 ps). Every other named path meets, the
-       tightest being the counter bypass at +369 ps.
-   * - Bank timing model in ``make synth``
-     - The flat netlist needs more than 12 GB in OpenSTA, so the bank is
-       timed alone and stands in the top-level run as a timing model. The
-       model carries the bank's clock gate latency (488 ps) on its clock
-       pin, and OpenSTA subtracts it from the output arcs while the top-level
-       clock is ideal, so the top-level run shows paths out of a bank 488 ps
-       short. The bank-encode figure in the verification guide is corrected
-       by hand.
+     - Met before placement only. The worst slack of ``make synth`` is
+       +291 ps (input to register) and +482 ps (register to register) at
+       2,222 ps with an ideal clock and no wire load. The layout of the
+       whole block has not been timed (see Layout below). The seven slot bus
+       copies of the update engine share one clock gate after synthesis,
+       which merges identical gates, so clock tree synthesis has to drive
+       about 4,600 flops from that one gate.
    * - Timing margin of the trie stages
-     - ``make synth-unit`` (slow corner, before placement) shows the trie
-       data cycle at 1.01 ns after the SRAM clock-to-output, or 1.13 ns
-       counted from the row-select flop, which drives 1,024 row-mux inputs.
-       The access cycle holds 0.80 ns of logic plus about 530 ps for one gate
+     - ``make synth`` (slow corner, before placement) shows the trie data
+       cycle at 1,194 ps from the macro read data (+1,020 ps slack) and the
+       access cycle at 1,397 ps (+775 ps), of which 547 ps is one gate
        driving the address pins of 16 macros. After clock tree synthesis of
        the 256-word stage in ``make pnr``, the access path met with +22.1 ps,
        with about 1.08 ns of logic and 640 ps of buffers. The margin must be

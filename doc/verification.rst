@@ -315,23 +315,151 @@ Timing
 ``make synth`` synthesizes the default build at full size with the stock ORFS
 Yosys flow on ASAP7 (``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``)
 and times the netlist with OpenSTA at the slow corner against the 2,222 ps
-clock of ``syn/cay_acl.sdc``, with the macro Liberty files. Every instance of
-the rule entry, the bank, the trie stage, the trie root and the trie result
-table elaborates to one module, which ``syn/merge_modules.tcl`` compares and
-keeps, so that each is mapped once. The flat netlist takes too much memory in
-OpenSTA, so the bank is timed on its own and then stands in the top level as
-the timing model that OpenSTA writes for it. ``syn/timing_report.py`` prints
-the summary into ``build/synth/timing_summary.txt`` and fails the target when
-a section is missing or a slack is negative.
+clock of ``syn/cay_acl.sdc``, with the macro Liberty files and an ideal clock.
+Every instance of the rule entry, the bank, the trie stage, the trie root and
+the trie result table elaborates to one module, which
+``syn/merge_modules.tcl`` compares and keeps, so that each is mapped once. The
+flat netlist takes too much memory in OpenSTA, so the bank is timed on its own
+and then stands in the top level as the timing model that OpenSTA writes for
+it. ``syn/timing_report.py`` prints the summary into
+``build/synth/timing_summary.txt`` and fails the target when a section is
+missing or a slack is negative.
 
-No net is buffered before placement, so a gate that drives many loads shows a
-large delay, and so does the gate after it, because of the slow edge it
-receives. The summary therefore splits each path into the delay of the cells
-that drive 32 or more loads or 40 fF (fan-out) and the rest (logic).
+Bank timing model
+~~~~~~~~~~~~~~~~~
+
+``write_timing_model`` takes the clock latency through the bank's clock gates
+from their cell delays even when the clock is ideal. It puts that latency on
+the model's clock pin and subtracts it from every output arc, and a top-level
+run with an ideal clock never adds it back, so paths out of a bank would start
+488 ps early. Before it writes the model, ``syn/timing.tcl`` therefore sets
+the clock arc of every clock gate's AND cell to zero with
+``set_assigned_delay``. The model then carries no clock latency, both runs
+see the same ideal clock, and a path out of a bank starts at the
+clock-to-output delay of the bank's own hit register (about 100 ps). The bank
+run prints how many arcs it zeroed (130 per bank, one for each entry and two
+for the operand and request registers), and the report fails when that line is
+missing or zero.
+
+High fan-out nets
+~~~~~~~~~~~~~~~~~
+
+Synthesis buffers the nets inside each module, but a net whose loads lie in
+other modules stays unbuffered until placement. Such a gate shows a large
+delay, and so does the gate after it, because of the slow edge it receives.
+The summary therefore splits each path into the delay of the cells that drive
+32 or more loads or 40 fF (fan-out) and the rest (logic). Each run also lists
+every net with more than 64 loads (``set_max_fanout 64`` and
+``report_check_types -max_fanout``), grouped by name with bit and instance
+numbers removed, with the worst path through the largest net of each group.
+A net on a path with less than 222 ps of slack before placement (10 % of the
+clock period) is fixed in the RTL.
+
+The update engine drives seven copies of the slot bus, one for each group of
+tables. With a single register, each data bit drove 173 loads and ``make
+synth`` showed the path from it 4,036 ps short. Each copy is a register behind its own clock
+gate, opened only when a command is taken, with no hold mux, and carries only
+the data bits that its tables take. The assertions ``CopyControlAgrees_A`` and
+``CopyDataAgrees_A`` check in every simulation that the copies hold the same
+bus, and the ``keep`` attribute on their processes stops synthesis from merging
+them. Synthesis does merge their seven identical clock gates into one.
+
+.. list-table:: Slot bus copies
+   :header-rows: 1
+
+   * - Copy
+     - Tables
+     - Data bits
+     - Loads per data bit, counted from the RTL
+   * - Source near, destination near
+     - Trie root and stages 1 to 8
+     - 1,040
+     - 34 (four macros per stage, two root copies)
+   * - Source far, destination far
+     - Trie stages 9 to 15 and result table
+     - 1,040
+     - 36 (four macros per stage, eight result macros)
+   * - Front end
+     - Class table and default mask
+     - 53
+     - 34
+   * - Ranges
+     - Source and destination port ranges
+     - 32
+     - 32
+   * - Match
+     - Bank update registers, action table, default action
+     - 241
+     - 34
+
+The nets over 64 loads are listed below. No slot bus copy appears in the list.
+None of them lies on a path with less than 222 ps of slack, so no other change
+was made. The reset tree is built in layout, and ``test_en_i`` is held low in
+operation.
+
+.. list-table:: Nets over 64 loads (``make synth``)
+   :header-rows: 1
+
+   * - Net
+     - Nets
+     - Largest load
+     - Worst slack (ps)
+   * - ``rst_ni`` at the top level
+     - 1
+     - 20,220
+     - 1,791
+   * - ``retire_q`` in each bank (retire copy strobe to the entry clock gates)
+     - 1
+     - 128
+     - 487
+   * - ``epoch_q`` in each bank (key epoch to the entries' label select)
+     - 1
+     - 641
+     - 587
+   * - ``test_en_i`` in each bank
+     - 1
+     - 130
+     - 627
+   * - ``copy_half_q`` in each bank (retire copy controls)
+     - 2
+     - 256
+     - 678
+   * - ``key_q`` in each bank (key operands)
+     - 120
+     - 129
+     - 1,566
+   * - ``write_valid_q``, ``wvalid_q``, ``write_fields_q``, ``write_label_q``
+       in each bank
+     - 6
+     - 257
+     - 1,649
+   * - ``cover_q`` in each bank
+     - 40
+     - 129
+     - 1,754
+   * - ``label_value_q``, ``label_care_q`` in each bank
+     - 80
+     - 257
+     - 1,786
+   * - ``rst_ni`` in each bank
+     - 1
+     - 261
+     - 1,794
+   * - ``value_q``, ``care_q`` in each bank
+     - 160
+     - 129
+     - 1,888
+
+The epoch, retire and copy controls of the tries, ranges and front end, and
+the trie row select, fan out inside the modules that take them, where
+synthesis buffers them, so none of them reaches 64 loads.
+
+Results
+~~~~~~~
 
 The figures below come from ``make synth`` on the default build. Synthesis
-took 25 minutes with a peak of 0.8 GB. The two OpenSTA runs took 1.1 GB and
-2.5 GB.
+took 47 minutes with a peak of 0.9 GB on a loaded machine. The two OpenSTA
+runs took about 1.2 GB and 3.3 GB.
 
 .. list-table:: Full-size netlist
    :header-rows: 1
@@ -339,16 +467,16 @@ took 25 minutes with a peak of 0.8 GB. The two OpenSTA runs took 1.1 GB and
    * - Figure
      - Value
    * - Cells
-     - 4,153,122
+     - 4,285,243
    * - Flops
-     - 706,870
+     - 711,394
    * - Clock gates
-     - 2,080
+     - 2,081
    * - Macros
      - 480 ``fakeram7_256x256``, 34 ``fakeram7_2048x39``, 16
        ``fakeregfile_128x64``
    * - Area
-     - 2,044,913 um2, of which 1,438,400 um2 in macros
+     - 2,060,913 um2, of which 1,438,400 um2 in macros
 
 .. list-table:: Worst slack of each path group (ps)
    :header-rows: 1
@@ -357,22 +485,26 @@ took 25 minutes with a peak of 0.8 GB. The two OpenSTA runs took 1.1 GB and
      - Slack
      - Path
    * - reg2reg
-     - -4,036
-     - Slot bus data bit 0 to the trie roots and the default actions
+     - 482
+     - Bank entry select register to an entry's clock gate (bank run)
    * - in2reg
-     - 611
-     - ``test_en_i`` to the bank clock gates
+     - 291
+     - ``s_axi_awaddr_i`` through the register window's write decode to the
+       slot bus clock gate
    * - reg2out
-     - 1,327
+     - 1,323
      - Result queue read pointer to ``result_o``
    * - in2out
      - 1,214
      - ``s_axi_awvalid_i`` to ``s_axi_wready_o``
 
-The ten worst register paths all start at the slot bus register. One inverter
-in the update engine drives each data bit to 173 loads (703 fF), mostly the
-write data pins of the trie macros, and takes 4.5 ns before placement. The
-logic behind it is one AND-OR gate, which takes 1.6 ns on the 9.9 ns edge.
+OpenSTA checks the enable of a latch-based clock gate against the falling
+edge, when the latch opens, and allows time borrowing up to the rising edge.
+The worst path of the bank run (entry select to an entry's gate) and of the
+input group (an AXI write address, through the window's write decode, to the
+slot bus gate) both end at such a latch, with half a cycle to spare before borrowing.
+The worst top-level register path ends at a bank's request input, which feeds
+the bank's own request gate, at 607 ps.
 
 .. list-table:: Named paths and bank stages (ps)
    :header-rows: 1
@@ -382,37 +514,39 @@ logic behind it is one AND-OR gate, which takes 1.6 ns on the 9.9 ns edge.
      - Arrival
      - Fan-out
      - Logic
-   * - Slot bus to the tables
-     - -4,036
-     - 6,188
-     - 4,500
-     - 1,688
-   * - Slot bus to the bank update registers
-     - -3,342
-     - 5,498
-     - 4,500
-     - 997
-   * - Hit vector into the bank encoders (bank encode stage)
-     - 1,624
-     - 577
+   * - Slot bus copies to the tables and banks (match copy to a bank's
+       request gate)
+     - 607
+     - 367
      - 0
-     - 577
+     - 367
+   * - Hit vector into the bank encoders (bank encode stage)
+     - 1,621
+     - 594
+     - 0
+     - 594
    * - Trie access cycle (rank popcount, base add, address mux to 16 macro
        address pins)
-     - 554
-     - 1,618
-     - 536
-     - 1,082
-   * - Root epoch select and root decode
-     - 865
-     - 1,349
+     - 775
+     - 1,397
+     - 547
+     - 850
+   * - Trie data cycle (macro read data, row select, node decode, walk
+       register)
+     - 1,020
+     - 1,194
      - 0
-     - 1,349
+     - 1,194
+   * - Root epoch select and root decode
+     - 1,256
+     - 957
+     - 0
+     - 957
    * - Counter bypass (read slot decode, forward select)
-     - 369
-     - 1,817
-     - 966
-     - 851
+     - 835
+     - 1,351
+     - 565
+     - 786
    * - Register window read mux
      - 1,761
      - 449
@@ -434,16 +568,10 @@ logic behind it is one AND-OR gate, which takes 1.6 ns on the 9.9 ns edge.
      - 0
      - 629
    * - Cross-bank encode stage
-     - 1,647
-     - 566
+     - 1,641
+     - 572
      - 0
-     - 566
-
-The bank encode row adds the bank model's clock to ``hits_o`` delay (91 ps)
-to the 486 ps that OpenSTA reports from ``hits_o`` to the encoder registers.
-The model carries the clock gate latency of the bank (488 ps) on its clock
-pin, and OpenSTA subtracts it from the output arcs while the top-level clock is
-ideal, so the summary itself shows this path 488 ps too short.
+     - 572
 
 In the compare stage the key's epoch register drives 641 pins in the 128
 entries (580 fF), which takes 1.0 ns before placement. Every bank stage holds

@@ -114,7 +114,7 @@ Figures from `make test` are printed by the named test in its log under
 | Formal proofs | all pass | 5 of 5 unbounded proofs pass | `make formal` |
 | Coverage of the top-level and wrappers tests | 90 % of lines and branches, every cover point | 100.0 % lines (450 of 450), 99.2 % branches (242 of 244), 15 of 15 cover points | `make coverage` in `.ci/run` |
 | Mutants | every one killed, at most two waived | 28 killed, 2 proved equivalent by eqy (M04, M21), none waived | `make mutants` |
-| Synthesis, full size | 450 MHz at the slow corner | -4,036 ps worst slack before placement, missed (see below) | `make synth` |
+| Synthesis, full size | 450 MHz at the slow corner | +291 ps worst slack before placement, met | `make synth` |
 | CI run time, 8 cores | about half an hour | 2,201 s, missed | `.ci/run` |
 
 Trie words used per stage (stages 1 to 15) by the four 8,192-prefix capacity
@@ -130,20 +130,20 @@ changes while the set still fits:
 | Hosts ::1 and ::2 in each of 4,096 /64s | 1 16 768 768 768 768 768 256 0 0 0 0 0 0 0 |
 
 Full-size synthesis (`make synth`, ORFS Yosys and OpenSTA for ASAP7 at the
-slow corner, before placement, 2,222 ps). No net is buffered before
-placement, so the worst path is the unbuffered fan-out of the slot bus, as
-`doc/known_issues.rst` explains:
+slow corner, before placement, ideal clock, 2,222 ps). The update engine
+drives one clock-gated copy of the slot bus per group of tables, so that no
+net of the top level other than the reset has more than 64 loads:
 
 | Figure | Value |
 |--------|-------|
-| Cells | 4,153,122 |
-| Flops | 706,870 |
-| Clock gates | 2,080 |
+| Cells | 4,285,243 |
+| Flops | 711,394 |
+| Clock gates | 2,081 |
 | Macros | 480 `fakeram7_256x256`, 34 `fakeram7_2048x39`, 16 `fakeregfile_128x64` |
-| Area | 2.04 mm2, of which 1.44 mm2 in macros |
-| Worst slack, register to register | -4,036 ps (slot bus broadcast) |
-| Worst slack, input to register | +611 ps |
-| Worst slack, register to output | +1,327 ps |
+| Area | 2.06 mm2, of which 1.44 mm2 in macros |
+| Worst slack, register to register | +482 ps (bank entry select to an entry's clock gate) |
+| Worst slack, input to register | +291 ps (AXI write address to the slot bus clock gate) |
+| Worst slack, register to output | +1,323 ps |
 | Worst slack, input to output | +1,214 ps |
 
 The named paths and the logic delay of each bank stage (every one under
