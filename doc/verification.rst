@@ -357,9 +357,9 @@ clock period) is fixed in the RTL.
 
 The update engine drives seven copies of the slot bus, one for each group of
 tables. With a single register, each data bit drove 173 loads and ``make
-synth`` showed the path from it 4,036 ps short. Each copy is a register behind its own clock
-gate, opened only when a command is taken, with no hold mux, and carries only
-the data bits that its tables take. The assertions ``CopyControlAgrees_A`` and
+synth`` showed the path from it 4,036 ps short. Each copy is a register
+behind its own clock gate, opened only when a command is taken, with no hold
+mux, and carries only the data bits that its tables take. The assertions ``CopyControlAgrees_A`` and
 ``CopyDataAgrees_A`` check in every simulation that the copies hold the same
 bus, and the ``keep`` attribute on their processes stops synthesis from merging
 them. Synthesis does merge their seven identical clock gates into one.
