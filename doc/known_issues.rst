@@ -77,12 +77,6 @@ Targets and checks
        testbench from ccache, and ``make mutants`` alone took 3,183 s on two
        cores beside other work (``make mutants MUTANT_ARGS="--jobs 2"``). The whole script has not been run on two
        cores since.
-   * - Cycle watchdog of the match and trie testbenches
-     - Missing. ``cay_match_tb`` waits for credits, slots and outstanding
-       reads, and ``cay_trie_tb`` for its slot queue, in loops without a
-       cycle bound. A fault that stops progress there is only stopped by the
-       wall-clock limit (1,200 s), which fails the mutant instead of killing
-       it. No mutant of the table hangs there.
    * - Mutant builds that change the model's members
      - A fault that ties a signal to a constant, such as M14 (counter valid)
        or M22 (a trie fault flag), lets Verilator remove logic and changes the

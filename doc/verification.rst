@@ -543,7 +543,10 @@ empty HOME. A clean clone starts with an empty cache, so ``make test`` gains
 nothing from it in CI, but every mutant build does.
 
 A hang must be found by the testbench's cycle watchdog, and a test that the
-watchdog stops fails like any other. The runner's wall-clock limit only stops a
+watchdog stops fails like any other. Every testbench has one. The match and
+trie testbenches stop at 1,000,000 and 2,000,000 cycles, about twenty times
+their runs, and ``+MAX_CYCLES`` changes the limit there and in the top-level
+testbench. The runner's wall-clock limit only stops a
 stuck process. It is four times the test's ``timeout=`` field and at least
 1,200 s, which is far above the two-core runs measured so far (the twelve
 change, re-encode and capacity tests took 292 s to 756 s against limits of
