@@ -135,9 +135,14 @@ synth-unit:
 
 # Layout of each unit at the sizes of syn/units.mk, one unit at a time,
 # then the pass check of syn/check_pnr.py on all of them
-PNR_UNITS ?= cay_trie_stage cay_tcam_bank cay_key_frontend cay_update_engine cay_reg_window cay_port_range
+PNR_UNITS ?= cay_key_frontend cay_port_range cay_update_engine cay_reg_window cay_resolve \
+	cay_trie_root cay_trie_result cay_trie_stage cay_tcam_bank
 PNR_CORES ?= 4
-PNR_DIR := $(BUILD)/pnr
+PNR_DIR ?= $(BUILD)/pnr
+# An earlier ORFS step (floorplan, place, cts, grt) and extra ORFS variables
+# stop a run early for its reports
+PNR_STEP ?= finish
+PNR_FLOW_ARGS ?=
 
 pnr:
 	@status=0; \
@@ -154,7 +159,7 @@ pnr-%:
 	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* NUM_CORES=$(PNR_CORES) \
 	  DESIGN_NAME=$* VERILOG_FILES="$(CURDIR)/rtl/cay_acl_pkg.sv $(CURDIR)/rtl/$*.sv" \
-	  finish > $(PNR_DIR)/$*/flow.log 2>&1 || \
+	  $(PNR_FLOW_ARGS) $(PNR_STEP) > $(PNR_DIR)/$*/flow.log 2>&1 || \
 	  { tail -20 $(PNR_DIR)/$*/flow.log; echo "pnr $* failed, log $(PNR_DIR)/$*/flow.log"; exit 1; }
 	@cat $(PNR_DIR)/$*/run_time.txt
 

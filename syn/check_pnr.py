@@ -39,7 +39,7 @@ def parse_corners(path):
 
     slacks = {}
     corner = delay = group = None
-    for line in text.splitlines():
+    for number, line in enumerate(text.splitlines(), 1):
         header = re.match(r"^corner (\S+) path_delay (max|min)$", line)
         if header:
             corner, delay = header.groups()
@@ -53,8 +53,17 @@ def parse_corners(path):
             continue
         row = re.match(r"^(\S+) .*\s(-?[\d.]+)\s+\((MET|VIOLATED)\)$", line)
         if row and group:
+            if (corner, delay, group) in slacks:
+                raise CheckError(f"{path}:{number}: second row for {corner} {delay} {group}")
             slacks[(corner, delay, group)] = (float(row.group(2)), row.group(1))
             group = None
+            continue
+        # Accept only the table's own header lines, so that a changed report
+        # format fails here instead of losing a slack
+        if line.strip() == "" or re.match(r"^(nets \d+ unrouted \d+|-+|\s+Required Actual|"
+                                          r"Endpoint\s+Delay\s+Delay\s+Slack)$", line):
+            continue
+        raise CheckError(f"{path}:{number}: unparsed line '{line}'")
     return nets, unrouted, slacks
 
 
