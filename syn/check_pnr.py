@@ -153,6 +153,7 @@ def check_unit(work):
     for key, name in (("finish__design__instance__count__stdcell", "cells"),
                       ("finish__design__instance__count__macros", "macros"),
                       ("finish__design__instance__area", "area_um2"),
+                      ("finish__design__die__area", "die_um2"),
                       ("finish__design__instance__utilization", "utilization")):
         if key not in finish:
             raise CheckError(f"{logs / '6_report.json'}: no {key}")
@@ -162,6 +163,15 @@ def check_unit(work):
         raise CheckError(f"{work / 'run_time.txt'}: no run time line")
     figures["minutes"] = round(float(run.group(1)) / 60, 1)
     figures["peak_gb"] = round(int(run.group(2)) / 1024 / 1024, 1)
+
+    # Global routing overflow, from the first congestion table of the log
+    table = re.search(r"Final congestion report:.*?^Total\s+\d+\s+\d+\s+[\d.]+%\s+(\d+) /\s+(\d+) /\s+(\d+)$",
+                      read(logs / "5_1_grt.log"), re.MULTILINE | re.DOTALL)
+    if not table:
+        raise CheckError(f"{logs / '5_1_grt.log'}: no congestion table")
+    figures["overflow"] = int(table.group(3))
+    if figures["overflow"] != 0:
+        failures.append(f"{figures['overflow']} global routing overflows")
 
     # Routing and router DRC
     route = json.loads(read(logs / "5_2_route.json"))

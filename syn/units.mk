@@ -32,13 +32,27 @@ ifeq ($(DESIGN_NAME),cay_trie_stage)
 endif
 
 ifeq ($(DESIGN_NAME),cay_tcam_bank)
-  # Eight of the 128 rule entries, which are all alike
+  # Eight of the 128 rule entries, which are all alike. At 50 % utilization
+  # the die was 70 um square, and the pin placer put the 553 pins in clusters
+  # at the two-track limit (69 pins in the 10 um at one corner, 124 in 20 um
+  # of another edge) among cells packed at the placement density. Detailed
+  # routing stopped there at 5,159 violations. The die is now 100 um square,
+  # about 23 % utilization, with the pins spread.
   export VERILOG_TOP_PARAMS ?= Entries 8
-  export CORE_UTILIZATION = 50
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 100 100
+  export CORE_AREA = 1 1 99 99
+  export PLACE_PINS_ARGS = $(CAY_SPREAD_PINS)
 endif
 
 ifeq ($(DESIGN_NAME),cay_key_frontend)
-  export CORE_UTILIZATION = 45
+  # 2,879 pins around 3,800 um2 of cells. At 45 % utilization the pins took
+  # three quarters of the positions of a 94 um die, and detailed routing
+  # passed 6.5 GB within its first pass.
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 160 160
+  export CORE_AREA = 1 1 159 159
+  export PLACE_PINS_ARGS = $(CAY_SPREAD_PINS)
 endif
 
 ifeq ($(DESIGN_NAME),cay_update_engine)
