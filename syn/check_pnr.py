@@ -45,7 +45,7 @@ def parse_corners(path):
             corner, delay = header.groups()
             group = None
             continue
-        title = re.match(r"^(max|min)_delay/\w+ group (\S+)$", line)
+        title = re.match(r"^(max|min)_delay/\w+ group (\S.*)$", line)
         if title:
             if title.group(1) != delay:
                 raise CheckError(f"{path}: '{line}' under path_delay {delay}")
@@ -187,15 +187,20 @@ def check_unit(work):
     if nets == 0 or unrouted != 0:
         failures.append(f"{unrouted} of {nets} nets unrouted")
 
-    # Slack at each corner after routing
+    # Slack at each corner after routing, of the required groups and of any
+    # other group the report holds, such as clock gating checks
     for corner in CORNERS:
         for check, delay, group in CHECKS:
             if (corner, delay, group) not in slacks:
                 raise CheckError(f"{reports / 'cay_route_corners.rpt'}: no {check} slack at {corner}")
-            slack, endpoint = slacks[(corner, delay, group)]
-            figures[f"{check}_{corner}"] = slack
-            if slack < 0:
-                failures.append(f"{check} slack {slack} ps at {corner}, endpoint {endpoint}")
+            figures[f"{check}_{corner}"] = slacks[(corner, delay, group)][0]
+    for (corner, delay, group), (slack, endpoint) in sorted(slacks.items()):
+        if corner not in CORNERS:
+            raise CheckError(f"{reports / 'cay_route_corners.rpt'}: unknown corner {corner}")
+        if (delay, group) not in {(d, g) for _, d, g in CHECKS}:
+            figures[f"{delay}_{group.replace(' ', '_')}_{corner}"] = slack
+        if slack < 0:
+            failures.append(f"{delay} delay group {group} slack {slack} ps at {corner}, endpoint {endpoint}")
 
     # Reset recovery and removal after clock tree synthesis
     _, _, cts_slacks = parse_corners(reports / "cay_cts_corners.rpt")
