@@ -39,7 +39,7 @@ help:
 	@echo "make mutants one-line RTL faults of dv/mutants/mutants.tsv against their tests or eqy"
 	@echo "make synth   ORFS synthesis on ASAP7 and timing at the slow corner"
 	@echo "make synth-unit UNIT=<module> [UNIT_PARAMS=...]  the same for one unit"
-	@echo "make pnr [PNR_UNITS=...]  ORFS layout of each unit at reduced size and its pass check"
+	@echo "make pnr [PNR_UNITS=...]  ORFS layout of each unit of syn/units.mk and its pass check"
 	@echo "make pnr-<module>  the layout of one unit"
 	@echo "make gate    gate-level reset check (Icarus) and top-level test (Verilator) of the netlist"
 

@@ -44,21 +44,58 @@ Targets and checks
        counted from the row-select flop, which drives 1,024 row-mux inputs.
        The access cycle holds 0.80 ns of logic plus about 530 ps for one gate
        driving the address pins of 16 macros. After clock tree synthesis of
-       the 256-word stage in ``make pnr``, the access path met with +22.1 ps,
-       with about 1.08 ns of logic and 640 ps of buffers. The margin must be
-       checked again on a routed full-size stage.
+       the 256-word stage in ``make pnr``, the access path met with +22.1 ps
+       in the earlier floorplan and +249.0 ps with the macros in facing
+       columns. The margin must be checked again on a routed full-size
+       stage.
    * - Layout (``make pnr``)
-     - Missed. ``cay_trie_stage`` at 256 words did not complete global routing
-       (8,210 congestion overflows at 35 % utilization). Its first attempt
-       stopped in clock tree synthesis at the buffer limit with -235 ps hold at
-       the macro write-data pins, which the port delays now counted from a
-       flop's clock pin remove. ``cay_port_range`` at full size passes (``make
-       pnr-cay_port_range``: every net routed, no DRC, lowest slack +28.5 ps,
-       hold at BC). The rule bank with 8 entries was stopped in detailed
-       routing (5,159 violations at 30 % of the first pass, after 40 minutes),
-       and the key front end, update engine and register window were not run.
-       ``cay_resolve`` is fixed in size by the rule count and is not in the
-       unit set. No release is claimed.
+     - Missed. The register window passes at full size and the port range
+       encoder passed in an earlier run. No other unit completed detailed
+       routing. The trie result table (2,048 entries) was stopped in its
+       fourth detailed routing pass with 9 violations left after the third.
+       The key front end, the trie stage (256 words) and the rule bank (8
+       entries) were stopped in the first pass with no violations so far, and
+       the trie root in global routing, each after 43 to 122 minutes on a
+       machine shared with other work. The update engine was killed for
+       memory in its first detailed routing pass. Every unit that reached
+       global routing has no overflow, and none has a negative setup, hold,
+       recovery or removal slack after clock tree synthesis. The resolve was
+       not run. Figures are in the layout section of ``verification.rst``.
+   * - Trie stage layout
+     - Missed after three attempts (``make pnr-cay_trie_stage``). The first
+       stopped in clock tree synthesis at the hold buffer limit, and the
+       second in global routing with 8,210 overflows at 35 % utilization.
+       Its reports showed the macros in one row on the die edge, two pin
+       edges 4 um from a neighbour's back, and half the pins packed under the
+       macro row. With the macros in facing columns, a larger die and spread
+       pins, the third has no global routing overflow and no detailed routing
+       violation at 20 % of the first pass, but was stopped there when its
+       memory reached 10.7 GB. Best figures after clock tree synthesis: setup
+       +249.0 ps (WC), hold +12.4 ps (WC) and 0.0 ps (BC).
+   * - Rule bank layout
+     - Missed after two attempts (``make pnr-cay_tcam_bank``). The first, on
+       a 70 um die at 50 %, was stopped in detailed routing at 5,159
+       violations, before any DRC report was written, so the violation types
+       are not known. Its floorplan showed the 553 pins packed in a few
+       clusters, 69 of them in the 10 um at one corner. The second, on a 100 um die with the
+       pins spread, had no global routing overflow and no violation at 20 %
+       of the first detailed routing pass when it was stopped unfinished.
+       Best figures after clock tree synthesis: setup +573.1 ps (WC), hold
+       +22.8 ps (BC).
+   * - Key front end and update engine layouts
+     - Missed after two attempts each. The key front end at 45 % was killed
+       for memory (6.5 GB) in its first detailed routing pass, and its second
+       run on a 160 um die was stopped at the start of detailed routing. The
+       update engine did not fit its 3,253 pins on the 45 % die (2,852
+       positions), and its second run on a 180 um die was killed for memory
+       (8.9 GB) at 10 % of the first detailed routing pass. Both have no
+       global routing overflow. The update engine was laid out from the RTL
+       before the slot bus register copies.
+   * - Detailed routing memory
+     - On the pin-heavy units detailed routing needs several GB more than
+       the cell count suggests and grows as the first pass proceeds (about
+       0.6 GB per per cent on the trie stage). The cause has not been found.
+       Two such runs cannot share a 23 GB machine with other work.
    * - Gate-level top-level test (``make gate-test``)
      - Not completed. The netlist of the reduced smallest build (276,609 cells,
        ``make gate``) was made from the RTL before the trie timing and bank

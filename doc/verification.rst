@@ -451,3 +451,172 @@ less than 1.1 ns of logic, so the banks keep one cycle per stage. The write
 data of a rule reaches its entries through a register in each bank, loaded at
 the assembly step, so that the slot bus drives 16 bank registers instead of
 2,048 entries.
+
+
+Layout
+------
+
+``make pnr`` lays out the units of ``PNR_UNITS`` one at a time with the stock
+ORFS flow on ASAP7 and then runs ``syn/check_pnr.py`` on all of them. Every
+unit is built from ``syn/config.mk``, its own settings in ``syn/units.mk`` and
+the one constraint file ``syn/cay_acl.sdc`` (2,222 ps clock, port delays
+counted from a flop's clock pin, reset release timed as an input). ``make
+pnr-<unit>`` lays out one unit in ``build/pnr/<unit>``, with the flow log in
+``flow.log`` and the wall time and peak memory in ``run_time.txt``.
+``PNR_CORES`` sets the threads of each run, ``PNR_STEP`` stops a run after an
+earlier ORFS step (``floorplan``, ``place``, ``cts``, ``grt``) and
+``PNR_FLOW_ARGS`` passes further ORFS variables. The floorplan studies below
+were run that way in a separate ``PNR_DIR``.
+
+After clock tree synthesis and after the final report, ``syn/report_corners.tcl``
+writes the worst slack of each path group at the WC and BC corners, with
+propagated clocks and recovery and removal checks turned on, and counts the
+signal nets that have no wire. ``syn/check_pnr.py`` then applies the pass
+criteria below. A missing report, a missing path group or corner, or a line
+of the corner report that it does not recognize fails the unit.
+
+.. list-table:: Pass criteria
+   :header-rows: 1
+
+   * - Criterion
+     - Source
+   * - Every signal net routed
+     - ``cay_route_corners.rpt``, net count after routing
+   * - No global routing overflow
+     - ``5_1_grt.log``, first congestion table
+   * - No router DRC violation
+     - ``5_2_route.json``, ``detailedroute__route__drc_errors``
+   * - Setup and hold slack at least zero at WC and BC
+     - ``cay_route_corners.rpt``
+   * - Recovery and removal reported and met after clock tree synthesis
+     - ``cay_cts_corners.rpt``
+   * - A minimum and a maximum delay on every input and output but the clock
+     - ``6_final.sdc`` against the ports of ``6_final.v``
+
+The whole block is far beyond what one layout run can take, so each unit is
+laid out alone. Units without a size parameter are laid out at full size. The
+trie stage and the trie result table are laid out with one row of macros
+instead of four or eight, because only the row select differs, and the rule
+bank with 8 of its 128 entries, which are all alike.
+
+Most units have far more pins than cells. The slot bus alone is 1,081 bits,
+and the trie and resolve units also return 1,024 to 1,056 bits of read data.
+On a die sized by utilization the pin placer packs such pins at its limit of
+one per two tracks, so these units are given a die by ``DIE_AREA`` with at
+least 0.22 um of edge per pin and place pins at least three tracks apart. The
+macros of the trie units are placed by ``syn/macro_columns.tcl`` in two
+columns at the left and right sides, the left column mirrored, so that the
+pin edges of all macros face the logic between the columns, with 12 um to the
+die edge and between macros and no cell rows within 8 um of a macro.
+
+Two units failed before these settings, and both were studied in their
+reports before being run again.
+
+* Trie stage, 256 words, 35 % utilization (``make pnr-cay_trie_stage`` with
+  ``PNR_STEP=grt``, ``CORE_UTILIZATION=35`` and ten congestion iterations).
+  The macro placer put the four macros in one row 3 um above the bottom edge
+  of a 191 um die, two of them with their pin edges 4 um from the back of a
+  neighbour. The pin placer put 1,369 of the 2,635 pins on the bottom edge,
+  104 to every 10 um (its limit) from x = 20 to 140 um, under the macro row.
+  All overflow was on the horizontal layers (24 of the last 30 on M6), in the
+  3 um strip under the macros and beside the pin edges of the two inner
+  macros. The nets named in it were mostly slot bus inputs, whose data bits
+  go to the macro write data pins (1,723 of the 2,987 net entries in the
+  report after five iterations). Global routing ended with 30 overflows after ten
+  iterations. With the columns, the larger die and the spread pins, global
+  routing has no overflow, with the busiest layer (M6) at 12.6 % of its
+  capacity.
+* Rule bank, 8 entries, 50 % utilization (``PNR_STEP=place``). The die was
+  70 um square for 2,316 um2 of cells, and the pin placer put 69 of the 553
+  pins in the 10 um at the bottom-left corner, 50 more in the 10 um above it
+  and 124 in 20 um of the right edge, with most of the edge empty. The earlier
+  detailed routing was stopped at 5,159 violations in its first pass, before
+  it wrote a DRC report, so the violation types are not known. The bank is
+  now laid out on a 100 um die with the pins spread.
+
+The table gives the last run of each unit. Slacks are in ps after clock tree
+synthesis from ``cay_cts_corners.rpt`` (setup and hold at WC / BC), because
+only the register window reached the final report. Cells are counted after
+detailed placement. Run times are wall times on a shared machine, with one
+thread per run except the trie stage (two).
+
+.. list-table:: Layout results
+   :header-rows: 1
+
+   * - Unit (``make pnr-<unit>``)
+     - Size and die
+     - Cells
+     - Setup
+     - Hold
+     - Overflow
+     - Detailed routing
+     - Time, memory
+   * - ``cay_key_frontend``
+     - full, 160 x 160 um
+     - 29,018
+     - 709.3 / 1,142.7
+     - 1.4 / 3.8
+     - 0
+     - stopped at the start of the first pass
+     - 122 min
+   * - ``cay_update_engine``
+     - full, 180 x 180 um
+     - 19,009
+     - 804.1 / 1,156.9
+     - 27.7 / 0.0
+     - 0
+     - killed for memory at 10 % of the first pass, no violations
+     - 95 min, 8.9 GB
+   * - ``cay_reg_window``
+     - full, 71 x 71 um (45 %)
+     - 17,373
+     - 651.8 / 1,118.7 (routed)
+     - 36.9 / 37.4 (routed)
+     - 0
+     - 0 violations, 17,619 nets routed, passed
+     - 98 min, 5.2 GB
+   * - ``cay_trie_root``
+     - full, 140 x 140 um
+     - 39,436
+     - 495.5 / 899.2
+     - 24.8 / 10.8
+     - not reached
+     - not reached, stopped in global routing
+     - 43 min
+   * - ``cay_trie_result``
+     - 2,048 entries, 126 x 192 um
+     - 794 and 2 macros
+     - 729.5 / 1,202.7
+     - 40.0 / 37.6
+     - 0
+     - stopped in the fourth pass, 9 violations after the third
+     - 82 min, 4.3 GB
+   * - ``cay_trie_stage``
+     - 256 words, 230 x 206 um
+     - 14,150 and 4 macros
+     - 249.0 / 919.0
+     - 12.4 / 0.0
+     - 0
+     - stopped at 20 % of the first pass, no violations
+     - 105 min, 10.7 GB
+   * - ``cay_tcam_bank``
+     - 8 entries, 100 x 100 um
+     - 14,438
+     - 573.1 / 586.6
+     - 52.2 / 22.8
+     - 0
+     - stopped at 20 % of the first pass, no violations
+     - 96 min, 3.8 GB
+
+Recovery and removal were reported after clock tree synthesis for every unit
+above and met at both corners, the lowest removal slack being +23.1 ps (update
+engine, BC). The port range encoder passed in an earlier run (figures in
+``README.md``) and the resolve was not run. No path failed after placement,
+so no RTL change was needed for layout. The tightest setup path after clock
+tree synthesis is the trie stage's access cycle into the macro address pins
+(+249.0 ps at WC).
+
+Detailed routing needs far more memory on these dies than their cell count
+suggests. The trie stage grew by about 0.6 GB for each per cent of the first
+pass and reached 10.7 GB at 20 %, the update engine was killed at 8.9 GB and
+the first key front end run at 6.5 GB. The cause has not been found.

@@ -33,11 +33,11 @@ endif
 
 ifeq ($(DESIGN_NAME),cay_tcam_bank)
   # Eight of the 128 rule entries, which are all alike. At 50 % utilization
-  # the die was 70 um square, and the pin placer put the 553 pins in clusters
-  # at the two-track limit (69 pins in the 10 um at one corner, 124 in 20 um
-  # of another edge) among cells packed at the placement density. Detailed
-  # routing stopped there at 5,159 violations. The die is now 100 um square,
-  # about 23 % utilization, with the pins spread.
+  # the die was 70 um square, and the pin placer put the 553 pins in a few
+  # clusters (69 pins in the 10 um at one corner, 124 in 20 um of another
+  # edge) among cells packed at the placement density. Detailed routing was
+  # stopped at 5,159 violations in its first pass. The die is now 100 um
+  # square, about 23 % utilization, with the pins spread.
   export VERILOG_TOP_PARAMS ?= Entries 8
   export CORE_UTILIZATION =
   export DIE_AREA = 0 0 100 100

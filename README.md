@@ -149,21 +149,32 @@ placement, so the worst path is the unbuffered fan-out of the slot bus, as
 The named paths and the logic delay of each bank stage (every one under
 1.1 ns) are in the timing section of `doc/verification.rst`.
 
-Layout (`make pnr`). The block is far past 40,000 cells (each of the 30 trie
-stages alone is about 20,000), so `make pnr` lays out units one at a time at
-the sizes of `syn/units.mk`, from one `syn/config.mk` and one
-`syn/cay_acl.sdc`. A trie stage is laid out with 256 words, one row of four
-256 x 256 macros instead of four rows, because its logic is the same at every
-depth but the row select. A rule bank is laid out with 8 of its 128 entries,
-which are all alike. The key front end, update engine, register window and
-port range encoder are laid out at full size. One unit has passed so far:
+Layout (`make pnr`). The block is far past what one layout run can take, so
+`make pnr` lays out units one at a time at the sizes of `syn/units.mk`, from
+one `syn/config.mk` and one `syn/cay_acl.sdc`, and checks each with
+`syn/check_pnr.py`. Units without a size parameter are laid out at full size.
+A trie stage is laid out with 256 words (one row of four 256 x 256 macros
+instead of four rows) and the trie result table with 2,048 of its 16,384
+entries (one row of two 2048 x 39 macros instead of eight), because only the
+row select differs. A rule bank is laid out with 8 of its 128 entries, which
+are all alike. Most units have far more pins than their cells need edge for,
+so they get a die sized for the pins, and the trie macros are placed in two
+columns with their pin edges facing the logic (layout section of
+`doc/verification.rst`). Two units have passed. The other runs were stopped
+unfinished or ran out of memory in detailed routing, with no negative slack
+after clock tree synthesis in any of them:
 
 | Unit | Size | Result | Measured by |
 |------|------|--------|-------------|
-| `cay_trie_stage` | 256 words, 4 macros, 8,824 cells | global routing not completed (8,210 overflows); after clock tree synthesis setup +22.1 ps (WC), hold +16.6 ps (WC), 0.0 ps (BC) | `make pnr-cay_trie_stage` |
-| `cay_port_range` | full size, 11,790 cells, 1,398 um2 at 47 % | passed: 11,205 nets routed, none unrouted, 0 DRC; setup +844.1 ps (WC), +1,308.4 ps (BC); hold +64.1 ps (WC), +28.5 ps (BC); recovery +1,177.0 ps and removal +52.9 ps (WC); 33 minutes, 3.7 GB | `make pnr-cay_port_range` |
-| `cay_tcam_bank` | 8 of 128 entries, 2,299 um2 at 50 % | stopped in detailed routing at 5,159 violations | `make pnr-cay_tcam_bank` |
-| `cay_key_frontend`, `cay_update_engine`, `cay_reg_window` | full size | not run | |
+| `cay_key_frontend` | full size, 2,879 pins, 160 um square die, 29,018 cells, 4,113 um2 at 17 % | stopped unfinished after 122 minutes, at the start of detailed routing; no global routing overflow; after clock tree synthesis setup +709.3 ps (WC), +1,142.7 ps (BC), hold +1.4 ps (WC), +3.8 ps (BC). The first run on a 94 um die (45 %) was killed for memory in detailed routing at 6.5 GB | `make pnr-cay_key_frontend` |
+| `cay_port_range` | full size, 11,790 cells, 1,398 um2 at 47 % | passed in an earlier run, not repeated: 11,205 nets routed, none unrouted, 0 DRC; setup +844.1 ps (WC), +1,308.4 ps (BC); hold +64.1 ps (WC), +28.5 ps (BC); recovery +1,177.0 ps and removal +52.9 ps (WC); 33 minutes, 3.7 GB | `make pnr-cay_port_range` |
+| `cay_update_engine` | full size, 3,253 pins, 180 um square die, 19,009 cells, 2,483 um2 at 8 % | killed for memory at 8.9 GB in the first detailed routing pass (no violations at 10 %), after 95 minutes; no global routing overflow; after clock tree synthesis setup +804.1 ps (WC), +1,156.9 ps (BC), hold +27.7 ps (WC), 0.0 ps (BC). The first run at 45 % stopped in pin placement (3,253 pins, 2,852 positions) | `make pnr-cay_update_engine` |
+| `cay_reg_window` | full size, 17,373 cells, 2,265 um2 at 48 % of a 5,058 um2 die | passed: 17,619 nets routed, none unrouted, no overflow, 0 DRC; setup +651.8 ps (WC), +1,118.7 ps (BC); hold +36.9 ps (WC), +37.4 ps (BC); recovery +1,449.1 ps and removal +33.0 ps (WC); 98 minutes, 5.2 GB | `make pnr-cay_reg_window` |
+| `cay_resolve` | full size, 4,307 pins, 18 macros, 240 um square die | not run | `make pnr-cay_resolve` |
+| `cay_trie_root` | full size, 2,520 pins, 140 um square die, 39,436 cells, 4,561 um2 at 24 % | stopped unfinished after 43 minutes, in global routing; after clock tree synthesis setup +495.5 ps (WC), +899.2 ps (BC), hold +24.8 ps (WC), +10.8 ps (BC) | `make pnr-cay_trie_root` |
+| `cay_trie_result` | 2,048 of 16,384 entries, 2 macros, 126 x 192 um die, 794 cells, 6,984 um2 at 30 % | stopped unfinished after 82 minutes, in the fourth detailed routing pass (9 violations after the third); no global routing overflow; after clock tree synthesis setup +729.5 ps (WC), +1,202.7 ps (BC), hold +40.0 ps (WC), +37.6 ps (BC); 4.3 GB | `make pnr-cay_trie_result` |
+| `cay_trie_stage` | 256 words, 4 macros, 230 x 206 um die, 14,150 cells, 12,875 um2 at 28 % | no global routing overflow (30 in the study of the earlier floorplan, 8,210 in its full run); stopped at 20 % of the first detailed routing pass with no violations, when its memory had reached 10.7 GB, after 105 minutes; after clock tree synthesis setup +249.0 ps (WC), +919.0 ps (BC), hold +12.4 ps (WC), 0.0 ps (BC) | `make pnr-cay_trie_stage` |
+| `cay_tcam_bank` | 8 of 128 entries, 100 um square die, 14,438 cells, 2,316 um2 at 24 % | stopped unfinished after 96 minutes at 20 % of the first detailed routing pass, with no violations (5,159 in the earlier floorplan); no global routing overflow; after clock tree synthesis setup +573.1 ps (WC), +586.6 ps (BC), hold +52.2 ps (WC), +22.8 ps (BC); 3.8 GB | `make pnr-cay_tcam_bank` |
 
 Gate level (`make gate-reset`): the netlist of the smallest build with 256
 trie words, 2,048 results and two rules per bank (276,609 cells, made from the
