@@ -39,13 +39,13 @@ def parse_corners(path):
 
     slacks = {}
     corner = delay = group = None
-    for line in text.splitlines():
+    for number, line in enumerate(text.splitlines(), 1):
         header = re.match(r"^corner (\S+) path_delay (max|min)$", line)
         if header:
             corner, delay = header.groups()
             group = None
             continue
-        title = re.match(r"^(max|min)_delay/\w+ group (\S+)$", line)
+        title = re.match(r"^(max|min)_delay/\w+ group (\S.*)$", line)
         if title:
             if title.group(1) != delay:
                 raise CheckError(f"{path}: '{line}' under path_delay {delay}")
@@ -53,8 +53,17 @@ def parse_corners(path):
             continue
         row = re.match(r"^(\S+) .*\s(-?[\d.]+)\s+\((MET|VIOLATED)\)$", line)
         if row and group:
+            if (corner, delay, group) in slacks:
+                raise CheckError(f"{path}:{number}: second row for {corner} {delay} {group}")
             slacks[(corner, delay, group)] = (float(row.group(2)), row.group(1))
             group = None
+            continue
+        # Accept only the table's own header lines, so that a changed report
+        # format fails here instead of losing a slack
+        if line.strip() == "" or re.match(r"^(nets \d+ unrouted \d+|-+|\s+Required Actual|"
+                                          r"Endpoint\s+Delay\s+Delay\s+Slack)$", line):
+            continue
+        raise CheckError(f"{path}:{number}: unparsed line '{line}'")
     return nets, unrouted, slacks
 
 
@@ -144,6 +153,7 @@ def check_unit(work):
     for key, name in (("finish__design__instance__count__stdcell", "cells"),
                       ("finish__design__instance__count__macros", "macros"),
                       ("finish__design__instance__area", "area_um2"),
+                      ("finish__design__die__area", "die_um2"),
                       ("finish__design__instance__utilization", "utilization")):
         if key not in finish:
             raise CheckError(f"{logs / '6_report.json'}: no {key}")
@@ -153,6 +163,15 @@ def check_unit(work):
         raise CheckError(f"{work / 'run_time.txt'}: no run time line")
     figures["minutes"] = round(float(run.group(1)) / 60, 1)
     figures["peak_gb"] = round(int(run.group(2)) / 1024 / 1024, 1)
+
+    # Global routing overflow, from the first congestion table of the log
+    table = re.search(r"Final congestion report:.*?^Total\s+\d+\s+\d+\s+[\d.]+%\s+(\d+) /\s+(\d+) /\s+(\d+)$",
+                      read(logs / "5_1_grt.log"), re.MULTILINE | re.DOTALL)
+    if not table:
+        raise CheckError(f"{logs / '5_1_grt.log'}: no congestion table")
+    figures["overflow"] = int(table.group(3))
+    if figures["overflow"] != 0:
+        failures.append(f"{figures['overflow']} global routing overflows")
 
     # Routing and router DRC
     route = json.loads(read(logs / "5_2_route.json"))
@@ -168,15 +187,20 @@ def check_unit(work):
     if nets == 0 or unrouted != 0:
         failures.append(f"{unrouted} of {nets} nets unrouted")
 
-    # Slack at each corner after routing
+    # Slack at each corner after routing, of the required groups and of any
+    # other group the report holds, such as clock gating checks
     for corner in CORNERS:
         for check, delay, group in CHECKS:
             if (corner, delay, group) not in slacks:
                 raise CheckError(f"{reports / 'cay_route_corners.rpt'}: no {check} slack at {corner}")
-            slack, endpoint = slacks[(corner, delay, group)]
-            figures[f"{check}_{corner}"] = slack
-            if slack < 0:
-                failures.append(f"{check} slack {slack} ps at {corner}, endpoint {endpoint}")
+            figures[f"{check}_{corner}"] = slacks[(corner, delay, group)][0]
+    for (corner, delay, group), (slack, endpoint) in sorted(slacks.items()):
+        if corner not in CORNERS:
+            raise CheckError(f"{reports / 'cay_route_corners.rpt'}: unknown corner {corner}")
+        if (delay, group) not in {(d, g) for _, d, g in CHECKS}:
+            figures[f"{delay}_{group.replace(' ', '_')}_{corner}"] = slack
+        if slack < 0:
+            failures.append(f"{delay} delay group {group} slack {slack} ps at {corner}, endpoint {endpoint}")
 
     # Reset recovery and removal after clock tree synthesis
     _, _, cts_slacks = parse_corners(reports / "cay_cts_corners.rpt")
