@@ -174,7 +174,7 @@ after clock tree synthesis in any of them:
 |------|------|--------|-------------|
 | `cay_key_frontend` | full size, 2,879 pins, 160 um square die, 29,018 cells, 4,113 um2 at 17 % | stopped unfinished after 122 minutes, at the start of detailed routing; no global routing overflow; after clock tree synthesis setup +709.3 ps (WC), +1,142.7 ps (BC), hold +1.4 ps (WC), +3.8 ps (BC). The first run on a 94 um die (45 %) was killed for memory in detailed routing at 6.5 GB | `make pnr-cay_key_frontend` |
 | `cay_port_range` | full size, 11,790 cells, 1,398 um2 at 47 % | passed in an earlier run, not repeated: 11,205 nets routed, none unrouted, 0 DRC; setup +844.1 ps (WC), +1,308.4 ps (BC); hold +64.1 ps (WC), +28.5 ps (BC); recovery +1,177.0 ps and removal +52.9 ps (WC); 33 minutes, 3.7 GB | `make pnr-cay_port_range` |
-| `cay_update_engine` | full size, 3,253 pins, 180 um square die, 19,009 cells, 2,483 um2 at 8 % | killed for memory at 8.9 GB in the first detailed routing pass (no violations at 10 %), after 95 minutes; no global routing overflow; after clock tree synthesis setup +804.1 ps (WC), +1,156.9 ps (BC), hold +27.7 ps (WC), 0.0 ps (BC). The first run at 45 % stopped in pin placement (3,253 pins, 2,852 positions) | `make pnr-cay_update_engine` |
+| `cay_update_engine` | full size, RTL before the slot bus copies, 3,253 pins, 180 um square die, 19,009 cells, 2,483 um2 at 8 % | killed for memory at 8.9 GB in the first detailed routing pass (no violations at 10 %), after 95 minutes; no global routing overflow; after clock tree synthesis setup +804.1 ps (WC), +1,156.9 ps (BC), hold +27.7 ps (WC), 0.0 ps (BC). The first run at 45 % stopped in pin placement (3,253 pins, 2,852 positions) | `make pnr-cay_update_engine` |
 | `cay_reg_window` | full size, 17,373 cells, 2,265 um2 at 48 % of a 5,058 um2 die | passed: 17,619 nets routed, none unrouted, no overflow, 0 DRC; setup +651.8 ps (WC), +1,118.7 ps (BC); hold +36.9 ps (WC), +37.4 ps (BC); recovery +1,449.1 ps and removal +33.0 ps (WC); 98 minutes, 5.2 GB | `make pnr-cay_reg_window` |
 | `cay_resolve` | full size, 4,307 pins, 18 macros, 240 um square die | not run | `make pnr-cay_resolve` |
 | `cay_trie_root` | full size, 2,520 pins, 140 um square die, 39,436 cells, 4,561 um2 at 24 % | stopped unfinished after 43 minutes, in global routing; after clock tree synthesis setup +495.5 ps (WC), +899.2 ps (BC), hold +24.8 ps (WC), +10.8 ps (BC) | `make pnr-cay_trie_root` |
