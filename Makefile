@@ -29,7 +29,8 @@ BUILD_ARGS_macros := -F $(RTL_LIST) +define+CAY_USE_MACROS $(MACRO_MODELS)
 LINT_BUILDS := default min small macros
 ELAB_BUILDS := default min small
 
-.PHONY: help lint elab test coverage model formal mutants synth synth-unit pnr gate gate-reset gate-test clean
+.PHONY: help lint elab test coverage model formal mutants synth synth-unit pnr gate gate-reset gate-test \
+	gate-functional clean
 
 help:
 	@echo "make lint    Verilator -Wall and slang on every build of $(TOP)"
@@ -43,7 +44,7 @@ help:
 	@echo "make synth-unit UNIT=<module> [UNIT_PARAMS=...]  the same for one unit"
 	@echo "make pnr [PNR_UNITS=...]  ORFS layout of each unit at reduced size and its pass check"
 	@echo "make pnr-<module>  the layout of one unit"
-	@echo "make gate    gate-level reset check (Icarus) and top-level test (Verilator) of the netlist"
+	@echo "make gate    gate-level reset check (Icarus) and top-level test (Verilator) of the small build"
 
 lint: $(addprefix lint-,$(LINT_BUILDS))
 	@echo "lint passed"
@@ -160,49 +161,126 @@ pnr-%:
 	  { tail -20 $(PNR_DIR)/$*/flow.log; echo "pnr $* failed, log $(PNR_DIR)/$*/flow.log"; exit 1; }
 	@cat $(PNR_DIR)/$*/run_time.txt
 
-# Gate level: the smallest build at reduced memory sizes, synthesized by
-# ORFS and simulated with the ASAP7 cell models (outside CI)
+# Gate level: the small build, synthesized by ORFS (outside CI). The reset
+# check runs the netlist with the ASAP7 cell models in Icarus, and the
+# top-level test runs it in Verilator with every cell replaced by its function.
 GATE_DIR := $(BUILD)/gate
-GATE_PARAMS ?= SrcTrieEn 0 PortRangeEn 0 CountersEn 0 TrieWords 256 TrieResults 2048 Banks 16 BankRules 2
-GATE_SYNTH := $(GATE_DIR)/synth/results/asap7/$(TOP)/base/1_2_yosys.v
-GATE_NETLIST := $(GATE_DIR)/cay_acl_netlist.v
-GATE_TEST ?= first_keys
-ASAP7_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
-GATE_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	--x-assign unique --x-initial unique --timescale 1ns/1ps -CFLAGS -O1
+GATE_LIST := $(RTL_LIST_SMALL)
 
-$(GATE_SYNTH): $(wildcard rtl/*.sv rtl/*.svh) syn/config.mk
-	@mkdir -p $(GATE_DIR)/synth
+# Collect the -G overrides of a file list and of the lists it reads with -F
+list_overrides = $(filter -G%,$(file < $(1))) \
+	$(foreach list,$(patsubst -F:%,%,$(filter -F:%,$(subst -F ,-F:,$(file < $(1))))), \
+	  $(call list_overrides,$(dir $(1))$(list)))
+GATE_OVERRIDES := $(strip $(call list_overrides,$(GATE_LIST)))
+GATE_PARAMS := $(subst =, ,$(patsubst -G%,%,$(GATE_OVERRIDES)))
+
+GATE_SYNTH := $(GATE_DIR)/synth/results/asap7/$(TOP)/base/1_2_yosys.v
+GATE_SYNTH_PARAMS := $(GATE_DIR)/synth/params.txt
+GATE_NETLIST := $(GATE_DIR)/cay_acl_netlist.v
+GATE_PKG := $(GATE_DIR)/cay_acl_netlist_pkg.sv
+GATE_FUNCTIONAL := $(GATE_DIR)/cay_acl_netlist_functional.v
+GATE_TEST ?= small_classify
+GATE_TB_LIST ?= dv/tb/cay_acl_tb.f
+# Take the seed that make test gives acl_$(GATE_TEST), so that both runs see the same keys
+GATE_SEED ?= $(or $(shell python3 dv/run_tests.py --list 'acl_$(GATE_TEST)' 2>/dev/null \
+	| sed -n 's/.* seed=\([0-9]*\).*/\1/p' | head -1),1)
+GATE_JOBS ?= 2
+ASAP7_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+MACRO_LIBS = $(foreach macro,$(MACRO_NAMES),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+GATE_TIME = /usr/bin/time -a -o $(GATE_DIR)/$(1)_time.txt -f "$(2) %e s, cpu %U s user %S s system, peak memory %M kB"
+
+$(GATE_SYNTH): $(wildcard rtl/*.sv rtl/*.svh rtl/*.f) syn/config.mk
 	@echo "== gate synth: $(TOP) with $(GATE_PARAMS)"
-	TMPDIR=/tmp $(ORFS) WORK_HOME=$(CURDIR)/$(GATE_DIR)/synth NUM_CORES=$(PNR_CORES) \
+	rm -rf $(GATE_DIR)/synth
+	@mkdir -p $(GATE_DIR)/synth
+	TMPDIR=/tmp /usr/bin/time -f "synthesis %e s, cpu %U s, peak memory %M kB" \
+	  -o $(GATE_DIR)/synth/run_time.txt \
+	  $(ORFS) WORK_HOME=$(CURDIR)/$(GATE_DIR)/synth NUM_CORES=$(GATE_JOBS) \
 	  VERILOG_TOP_PARAMS="$(GATE_PARAMS)" $(CURDIR)/$@
+	echo "$(GATE_OVERRIDES)" > $(GATE_SYNTH_PARAMS)
+	@cat $(GATE_DIR)/synth/run_time.txt
 
 # Rename the netlist top, so that dv/gate/cay_acl_gate.sv can take its place
 $(GATE_NETLIST): $(GATE_SYNTH)
 	sed -E 's/^module $(TOP)([ (])/module cay_acl_netlist\1/' $< > $@
 	@grep -q "^module cay_acl_netlist" $@ || { echo "no top module $(TOP) in $<"; exit 1; }
 
+# Record the parameters that the netlist was synthesized with, for the wrapper
+# to compare with the testbench's
+$(GATE_PKG): $(GATE_SYNTH)
+	{ echo "// Parameters of $(GATE_NETLIST), written by make"; \
+	  echo "package cay_acl_netlist_pkg;"; \
+	  for override in $$(cat $(GATE_SYNTH_PARAMS)); do \
+	    name=$${override#-G}; echo "  localparam int unsigned $${name%%=*} = $${name#*=};"; \
+	  done; \
+	  echo "endpackage"; } > $@
+
+# Replace every standard cell instance by the function of its cell in the
+# Liberty files that synthesis mapped to, keeping the design hierarchy. The
+# macros stay instances. Verilator takes time that grows with the square of
+# the instances of one module to inline them, and it is two-state and ignores
+# specify blocks, so the vendor models would add nothing here but that time.
+# The integrated clock gates have no function and are read as empty cells.
+# Synthesis does not use them, and check fails on the undriven net if it did.
+gate-functional: $(GATE_FUNCTIONAL)
+
+$(GATE_FUNCTIONAL): $(GATE_NETLIST)
+	@echo "== gate functional netlist: cells replaced by their Liberty functions"
+	rm -f $(GATE_DIR)/functional_time.txt
+	cell_libs="$$($(ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p' | tr ' ' '\n' | grep asap7sc7p5t_)"; \
+	test -n "$$cell_libs" || { echo "no ASAP7 cell Liberty files in the ORFS LIB_FILES"; exit 1; }; \
+	$(call GATE_TIME,functional,yosys) yosys -q -l $(GATE_DIR)/functional.log -p " \
+	  read_liberty -lib $(MACRO_LIBS); \
+	  read_liberty -ignore_miss_func $$(echo $$cell_libs); \
+	  read_verilog $<; \
+	  hierarchy -check -top cay_acl_netlist; \
+	  setattr -mod -set keep_hierarchy 1 cay_*; \
+	  flatten; \
+	  hierarchy -top cay_acl_netlist; \
+	  select -assert-none t:*_ASAP7_*; \
+	  opt_clean; \
+	  check -assert; \
+	  write_verilog -noattr $@" > /dev/null || \
+	  { tail -20 $(GATE_DIR)/functional.log; echo "gate functional netlist failed, log $(GATE_DIR)/functional.log"; \
+	    rm -f $@; exit 1; }
+	@cat $(GATE_DIR)/functional_time.txt
+
 gate: gate-reset gate-test
 
 gate-reset: $(GATE_NETLIST)
 	@test -n "$(ASAP7_MODELS)" || { echo "ASAP7 cell models not found under $(FLOW_HOME)"; exit 1; }
-	@echo "== gate-reset: Icarus, netlist from unknown state through reset"
-	iverilog -g2012 -DSYNTHESIS -I rtl -s cay_gate_reset_tb -o $(GATE_DIR)/reset.vvp \
-	  rtl/cay_acl_pkg.sv $(ASAP7_MODELS) $(MACRO_MODELS) $(GATE_NETLIST) dv/gate/cay_gate_reset_tb.sv \
-	  2>&1 | { grep -v "sorry: ifnone with an edge-sensitive path" || true; } | tee $(GATE_DIR)/reset_build.log
-	vvp -n $(GATE_DIR)/reset.vvp 2>&1 | tee $(GATE_DIR)/reset.log
+	@echo "== gate-reset: Icarus, netlist with the ASAP7 cell models from unknown state through reset"
+	rm -f $(GATE_DIR)/reset_time.txt
+	$(call GATE_TIME,reset,build) iverilog -g2012 -DSYNTHESIS -I rtl -s cay_gate_reset_tb \
+	  -o $(GATE_DIR)/reset.vvp rtl/cay_acl_pkg.sv $(ASAP7_MODELS) $(MACRO_MODELS) $(GATE_NETLIST) \
+	  dv/gate/cay_gate_reset_tb.sv 2>&1 | { grep -v "sorry: ifnone with an edge-sensitive path" || true; } \
+	  | tee $(GATE_DIR)/reset_build.log
+	$(call GATE_TIME,reset,run) vvp -n $(GATE_DIR)/reset.vvp 2>&1 | tee $(GATE_DIR)/reset.log
+	@cat $(GATE_DIR)/reset_time.txt
 	@grep -q "^TEST PASSED" $(GATE_DIR)/reset.log || { echo "gate-reset failed, log $(GATE_DIR)/reset.log"; exit 1; }
 
-gate-test: $(GATE_NETLIST)
-	@test -n "$(ASAP7_MODELS)" || { echo "ASAP7 cell models not found under $(FLOW_HOME)"; exit 1; }
-	@echo "== gate-test: Verilator, top-level test $(GATE_TEST) on the netlist"
-	verilator $(GATE_VERILATOR_FLAGS) --build-jobs 2 --top-module cay_acl_tb -Mdir $(GATE_DIR)/obj \
-	  -o Vcay_acl_tb -GSrcTrieEn=0 -GPortRangeEn=0 -GCountersEn=0 +incdir+rtl rtl/cay_acl_pkg.sv \
-	  $(ASAP7_MODELS) $(MACRO_MODELS) $(GATE_NETLIST) dv/gate/cay_acl_gate.sv -F dv/tb/cay_acl_tb.f \
+# Leave out Verilator's data-flow optimization and compile every file at -O0.
+# On this netlist the first took a third of the verilation time, and -O1 took
+# more than twice the compile time, while the test runs for under a minute.
+GATE_OBJ := $(GATE_DIR)/obj
+GATE_VERILATOR_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique --timescale 1ns/1ps -fno-dfg
+
+gate-test: $(GATE_FUNCTIONAL) $(GATE_PKG)
+	@echo "== gate-test: Verilator, top-level test $(GATE_TEST) on the netlist, $(GATE_OVERRIDES)"
+	rm -rf $(GATE_OBJ) $(GATE_DIR)/test_time.txt
+	$(call GATE_TIME,test,verilate) verilator $(GATE_VERILATOR_FLAGS) --top-module cay_acl_tb \
+	  -Mdir $(GATE_OBJ) -o Vcay_acl_tb $(GATE_OVERRIDES) +incdir+rtl rtl/cay_acl_pkg.sv \
+	  $(MACRO_MODELS) $(GATE_PKG) $(GATE_FUNCTIONAL) dv/gate/cay_acl_gate.sv -F $(GATE_TB_LIST) \
 	  > $(GATE_DIR)/test_build.log 2>&1 || \
 	  { tail -30 $(GATE_DIR)/test_build.log; echo "gate-test build failed, log $(GATE_DIR)/test_build.log"; exit 1; }
-	$(GATE_DIR)/obj/Vcay_acl_tb +verilator+seed+1 +verilator+rand+reset+2 +TEST=$(GATE_TEST) \
-	  2>&1 | tee $(GATE_DIR)/test.log
+	$(call GATE_TIME,test,compile) $(MAKE) --no-print-directory -C $(GATE_OBJ) -f Vcay_acl_tb.mk \
+	  -j $(GATE_JOBS) OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 >> $(GATE_DIR)/test_build.log 2>&1 || \
+	  { tail -30 $(GATE_DIR)/test_build.log; echo "gate-test build failed, log $(GATE_DIR)/test_build.log"; exit 1; }
+	@cat $(GATE_DIR)/test_time.txt
+	$(call GATE_TIME,test,test) $(GATE_OBJ)/Vcay_acl_tb +verilator+seed+$(GATE_SEED) \
+	  +verilator+rand+reset+2 +TEST=$(GATE_TEST) 2>&1 | tee $(GATE_DIR)/test.log
+	@cat $(GATE_DIR)/test_time.txt
 	@! grep -qE "%Error|%Fatal|Assertion failed|TEST FAILED" $(GATE_DIR)/test.log && \
 	  grep -q "TEST PASSED" $(GATE_DIR)/test.log || { echo "gate-test failed, log $(GATE_DIR)/test.log"; exit 1; }
 

@@ -3,51 +3,66 @@
 module cay_acl
   import cay_acl_pkg::*;
 #(
-    parameter bit          SrcTrieEn   = 1'b0,
-    parameter bit          PortRangeEn = 1'b0,
-    parameter bit          CountersEn  = 1'b0,
+    parameter bit          SrcTrieEn   = 1'b1,
+    parameter bit          PortRangeEn = 1'b1,
+    parameter bit          CountersEn  = 1'b1,
     parameter int unsigned TrieWords   = StageWords,
     parameter int unsigned TrieResults = ResultEntries,
     parameter int unsigned Banks       = BankCount,
     parameter int unsigned BankRules   = BankEntries
 ) (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        test_en_i,
-    input  logic        key_valid_i,
-    output logic        key_ready_o,
-    input  cay_key_t    key_i,
-    output logic        result_valid_o,
-    input  logic        result_ready_i,
-    output cay_result_t result_o,
-    input  logic        s_axi_awvalid_i,
-    output logic        s_axi_awready_o,
-    input  logic [11:0] s_axi_awaddr_i,
-    input  logic [ 2:0] s_axi_awprot_i,
-    input  logic        s_axi_wvalid_i,
-    output logic        s_axi_wready_o,
-    input  logic [31:0] s_axi_wdata_i,
-    input  logic [ 3:0] s_axi_wstrb_i,
-    output logic        s_axi_bvalid_o,
-    input  logic        s_axi_bready_i,
-    output logic [ 1:0] s_axi_bresp_o,
-    input  logic        s_axi_arvalid_i,
-    output logic        s_axi_arready_o,
-    input  logic [11:0] s_axi_araddr_i,
-    input  logic [ 2:0] s_axi_arprot_i,
-    output logic        s_axi_rvalid_o,
-    input  logic        s_axi_rready_i,
-    output logic [31:0] s_axi_rdata_o,
-    output logic [ 1:0] s_axi_rresp_o,
-    output logic        irq_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               test_en_i,
+    input  logic               key_valid_i,
+    output logic               key_ready_o,
+    input  cay_key_t           key_i,
+    output logic               result_valid_o,
+    input  logic               result_ready_i,
+    output cay_result_t        result_o,
+    input  logic               s_axi_awvalid_i,
+    output logic               s_axi_awready_o,
+    input  logic        [11:0] s_axi_awaddr_i,
+    input  logic        [ 2:0] s_axi_awprot_i,
+    input  logic               s_axi_wvalid_i,
+    output logic               s_axi_wready_o,
+    input  logic        [31:0] s_axi_wdata_i,
+    input  logic        [ 3:0] s_axi_wstrb_i,
+    output logic               s_axi_bvalid_o,
+    input  logic               s_axi_bready_i,
+    output logic        [ 1:0] s_axi_bresp_o,
+    input  logic               s_axi_arvalid_i,
+    output logic               s_axi_arready_o,
+    input  logic        [11:0] s_axi_araddr_i,
+    input  logic        [ 2:0] s_axi_arprot_i,
+    output logic               s_axi_rvalid_o,
+    input  logic               s_axi_rready_i,
+    output logic        [31:0] s_axi_rdata_o,
+    output logic        [ 1:0] s_axi_rresp_o,
+    output logic               irq_o
 );
 
-  // The netlist is the smallest build, so a testbench of another build
-  // would check it against the wrong reference
+  localparam bit SameBuild = (SrcTrieEn == (cay_acl_netlist_pkg::SrcTrieEn != 0))
+      && (PortRangeEn == (cay_acl_netlist_pkg::PortRangeEn != 0))
+      && (CountersEn == (cay_acl_netlist_pkg::CountersEn != 0))
+      && (TrieWords == cay_acl_netlist_pkg::TrieWords)
+      && (TrieResults == cay_acl_netlist_pkg::TrieResults)
+      && (Banks == cay_acl_netlist_pkg::Banks) && (BankRules == cay_acl_netlist_pkg::BankRules);
+
+  // Refuse a testbench of another build, because it would check the netlist
+  // against the wrong reference
   initial begin
-    if (SrcTrieEn || PortRangeEn || CountersEn) begin
-      $fatal(1, "%m: the gate-level netlist has no source trie, ranges or counters");
+    if (!SameBuild) begin
+      $fatal(
+          1, {"%m: testbench and netlist builds differ: SrcTrieEn %0d/%0d, PortRangeEn %0d/%0d, ",
+              "CountersEn %0d/%0d, TrieWords %0d/%0d, TrieResults %0d/%0d, Banks %0d/%0d, ",
+              "BankRules %0d/%0d"}, SrcTrieEn, cay_acl_netlist_pkg::SrcTrieEn, PortRangeEn,
+          cay_acl_netlist_pkg::PortRangeEn, CountersEn, cay_acl_netlist_pkg::CountersEn, TrieWords,
+          cay_acl_netlist_pkg::TrieWords, TrieResults, cay_acl_netlist_pkg::TrieResults, Banks,
+          cay_acl_netlist_pkg::Banks, BankRules, cay_acl_netlist_pkg::BankRules);
     end
+    $display("gate-level netlist: %0d bank(s) of %0d rules, %0d trie words, %0d results", Banks,
+             BankRules, TrieWords, TrieResults);
   end
 
   cay_acl_netlist u_netlist (
