@@ -93,27 +93,24 @@ Targets and checks
        init done, slots and credits. Sharing one register needs a new
        connection at the top and a new proof of both units' reset
        properties.
-   * - CI run time (``.ci/run``)
-     - Missed. The last run on 8 cores took 2,201 s against the half hour
-       that CI aims at, with ``make test`` (64 tests) the longest step at
-       2,200 s. The twelve change tests at capacity each loaded an
-       8,192-prefix trie through the window and took 572 s to 1,160 s each.
-       These tests, four of the five capacity tests and ``acl_reencode`` now
-       preload their first tables (``verification.rst``, Preloaded tables),
-       which cuts their simulated cycles by 67 to 98 percent
-       (``make test``, figures in ``verification.rst``). ``.ci/run`` has
-       not been run again since.
-   * - CI on two cores
-     - Not measured to the end. A run of ``.ci/run`` pinned to two cores
-       (``taskset -c 0,1``) was stopped after 68 minutes, before
-       it ended. By then it had passed ``make lint`` (369 s), ``make elab``
-       (1,236 s) and ``make formal`` (746 s), built both top-level testbenches
-       (342 s and 238 s), run 12 of the 64 tests (the change, re-encode and
-       capacity tests, 292 s to 756 s each, two at a time) and 7 of the 30
-       mutants. Since then each mutant reuses the objects of its unmutated
-       testbench from ccache, and ``make mutants`` alone took 3,183 s on two
-       cores beside other work (``make mutants MUTANT_ARGS="--jobs 2"``). The whole script has not been run on two
-       cores since.
+   * - CI run time on eight cores (``.ci/run``)
+     - Not measured again. The last full run on 8 cores took 2,201 s, before
+       the long tests preloaded their tables. Since then ``make test`` alone
+       passed 67 of 67 tests in 1,710 s on six cores of a loaded machine
+       (``make test TEST_ARGS="--jobs 6"``), so the half hour that CI aims at
+       is likely met but not shown.
+   * - CI on two cores (``.ci/run``)
+     - Passes within the two-hour limit, but misses the half hour that
+       CI aims at and the 90 minutes aimed at for two cores. ``.ci/run`` on a
+       clean clone, pinned to two cores, passed every step in 5,645 s
+       (``make test`` 5,643 s, ``make mutants`` 2,959 s beside it). The builds of the top-level testbench (912 s, 1,802 s
+       and 880 s) set the length, so the first test result came after 59
+       minutes. The mutant step's unmutated reference builds run beside
+       them and repeat Verilator's conversion of the same testbenches, which
+       the compiler cache cannot hold. Sharing those builds between ``make
+       test`` and ``make mutants``, and starting the mutants only after the
+       builds on fewer than four cores, are the next steps. Figures are in
+       ``verification.rst``, Run on two cores.
    * - Mutant builds that change the model's members
      - A fault that ties a signal to a constant, such as M14 (counter valid)
        or M22 (a trie fault flag), lets Verilator remove logic and changes the

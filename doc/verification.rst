@@ -666,8 +666,50 @@ took 572 s to 1,160 s each beside the mutants. They now preload their first
 tables (Preloaded tables, above). The test wall times of that run add up to
 12,864 s and the mutant times to 6,839 s, each mutant on two cores, so a run on
 two cores needs several hours of work at that load and would not fit the
-two-hour limit of CI. A run on two cores (``taskset -c 0,1``) was started and
-its figures are in ``known_issues.rst``.
+two-hour limit of CI.
+
+Run on two cores
+~~~~~~~~~~~~~~~~
+
+With the preloaded tables, the compiler cache and the mutant reference builds,
+``.ci/run`` was run on a clean clone with an empty HOME, pinned to two cores
+(``taskset -c 0,1``, so ``nproc`` reports 2). The other six cores of the
+machine were busy with layout runs and builds (load average 8 to 18), which
+share the memory bandwidth and caches but not the two cores.
+
+.. list-table:: ``.ci/run`` on two cores
+   :header-rows: 1
+
+   * - Step or part
+     - Time
+   * - ``make lint`` (four builds, ``nice`` 10)
+     - 161 s
+   * - ``make elab`` (two builds, one after the other, ``nice`` 10)
+     - 240 s
+   * - ``make formal`` (``nice`` 10)
+     - 158 s
+   * - ``make mutants`` (30 mutants, ``nice`` 10)
+     - 2,959 s
+   * - ``cay_acl_tb`` builds in ``make test`` (default, smallest, small)
+     - 912 s, 1,802 s and 880 s
+   * - Longest tests in ``make test``
+     - ``acl_capacity_clustered`` 734 s, ``acl_churn_hosts_in_32`` 291 s,
+       ``acl_churn_two_hosts`` 259 s, ``acl_churn_clustered`` 213 s
+   * - First test result
+     - 59 minutes after the start
+   * - Whole run
+     - 5,645 s, every step passed (``make test`` 5,643 s, 67 of 67 tests)
+
+The top-level testbench builds set the length on two cores: the first result
+of ``make test`` comes after 59 minutes, while the tests themselves need about
+half an hour of both cores. The mutant step builds its own unmutated
+references of the same testbenches at the same time. Verilator's conversion of
+``cay_acl_tb`` takes several minutes of one core and cannot be cached, so
+those references repeat work that ``make test`` is doing beside them.
+
+The same commit's ``make test`` on six cores (``taskset -c 2-7``, ``make test
+TEST_ARGS="--jobs 6"``) passed 67 of 67 tests in 1,710 s, with the three
+``cay_acl_tb`` builds at 865 s, 710 s and 514 s.
 
 
 Timing

@@ -116,12 +116,13 @@ Figures from `make test` are printed by the named test in its log under
 | Re-encode of 1,000 prefixes on a trie filled to 8,192 | no key lost, stalled or misclassified | 101,278 keys in 103,527 cycles with 2,249 slots, none misclassified | `make test`, `acl_reencode_full` |
 | Rule modifications and moves at 2,040 of 2,048 rules | no key misclassified | 79 modified, 102 moved, 19 rejected before writing (no free index keeps the order) | `make test`, `acl_rule_churn` |
 | Encoder example, maximum label length (basic, exclusive, adaptive) | 7, 6, 4 | 7, 6, 4 | `make test`, `host_model` |
-| Tests | all pass | 64 passed, 0 failed | `make test` in `.ci/run` |
+| Tests | all pass | 67 passed, 0 failed | `make test` |
 | Formal proofs | all pass | 5 of 5 unbounded proofs pass | `make formal` |
 | Coverage of the top-level and wrappers tests | 90 % of lines and branches, every cover point | 100.0 % lines (450 of 450), 99.2 % branches (242 of 244), 15 of 15 cover points | `make coverage` in `.ci/run` |
 | Mutants | every one killed, at most two waived | 28 killed, 2 proved equivalent by eqy (M04, M21), none waived | `make mutants` |
 | Synthesis, full size | 450 MHz at the slow corner | +291 ps worst slack before placement, met | `make synth` |
-| CI run time, 8 cores | about half an hour | 2,201 s, missed | `.ci/run` |
+| CI run time, 8 cores | about half an hour | not measured again; 2,201 s before the table preload | `.ci/run` |
+| CI run time, 2 cores | about half an hour | 5,645 s, every step passed, missed | `.ci/run` under `taskset -c 0,1` |
 
 Trie words used per stage (stages 1 to 15) by the four 8,192-prefix capacity
 shapes, from `make test` (`host_model`), each also classified end to end by an
