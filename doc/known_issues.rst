@@ -59,14 +59,26 @@ Targets and checks
        and the key front end, update engine and register window were not run.
        ``cay_resolve`` is fixed in size by the rule count and is not in the
        unit set. No release is claimed.
-   * - Gate-level top-level test (``make gate-test``)
-     - Not completed. The netlist of the reduced smallest build (276,609 cells,
-       ``make gate``) was made from the RTL before the trie timing and bank
-       update register changes. Its Verilator build took 47 minutes, and the
-       ``first_keys`` test on it ran for over 20 minutes without ending and was
-       stopped. The top-level testbench places rules over all 2,048 indices, so
-       on a netlist with two rules per bank only ``first_keys`` can run. ``make
-       gate-reset`` passes on the same netlist.
+   * - Gate-level checks (``make gate-test``, ``make gate-reset``)
+     - Passed on the ``small`` build only (one bank of 16 rules, 64 trie
+       words per stage, 256 results, no source trie, ranges or counters).
+       No netlist with the source trie, the ranges, the counters or the full
+       sizes has been simulated. ``make gate-test`` runs one test,
+       ``small_classify``, on a netlist in which every cell is replaced by
+       its Liberty function, because Verilator did not finish the netlist
+       with the vendor cell models (see the gate-level section of
+       ``verification.rst``). The vendor models run only in the Icarus reset
+       check, which watches the control outputs and sends no keys, and the
+       Liberty functions were not compared with the vendor models cell by
+       cell. The test's build takes 13 minutes on two cores of a shared
+       machine and 5.7 GB in Verilator. A deliberate fault in the netlist's
+       compare of destination label bit 1 was not caught, because that bit
+       counts only for labels of 19 or 20 bits and ``small_classify`` makes
+       shorter ones.
+       The 64-word trie stages are tiled from 27 ``fakeram7_2048x39`` macros
+       each, because ``cay_sram_array`` tiles only the 256 x 256 and 2048 x
+       39 one-port macros, so the area of this netlist says nothing about a
+       64-word stage. ``fakeram7_64x256`` would fit one.
    * - Init done registered twice
      - Not folded. The register window delays init done by one cycle to open
        its ports, and the key front end's ready register plans key ready from

@@ -451,3 +451,110 @@ less than 1.1 ns of logic, so the banks keep one cycle per stage. The write
 data of a rule reaches its entries through a register in each bank, loaded at
 the assembly step, so that the slot bus drives 16 bank registers instead of
 2,048 entries.
+
+
+Gate level
+----------
+
+``make gate-reset`` and ``make gate-test`` check the synthesized netlist of
+the ``small`` build, which ``rtl/cay_acl_small.f`` defines as the smallest
+build with one bank of 16 rules, 64 trie words per stage and 256 trie
+results. Both targets take the parameters from that file list, so the netlist
+and the testbench cannot drift apart. ORFS synthesizes the top with them as
+``make synth`` does, and make writes them into ``cay_acl_netlist_pkg`` beside
+the netlist. ``dv/gate/cay_acl_gate.sv`` stands in for ``cay_acl`` in the
+top-level testbench and stops the simulation at time zero when the
+testbench's parameters differ from the netlist's. Neither target runs in CI.
+
+``make gate-reset`` simulates the netlist in Icarus with the ASAP7 Verilog
+cell models (typical corner) and the macro models of ``dv/macros``, so every
+flop, latch and SRAM word starts at X. Reset is held for 8 cycles with idle
+inputs and every sink ready. The eight control outputs (``key_ready_o``,
+``result_valid_o``, the five AXI ready and valid outputs and ``irq_o``) must
+be known in reset and in each of the 400 cycles after it, no response may be
+valid in reset, and ``key_ready_o`` must rise.
+
+``make gate-test`` runs one top-level test (``GATE_TEST``, by default
+``small_classify``) on the netlist under Verilator, with the seed that ``make
+test`` gives ``acl_small_classify``. Verilator did not finish the netlist with
+the vendor cell models. It inlines each cell instance in a time that grows
+with the square of the instances of that cell (inlining the trie stage's
+12,000 cells took 4 s and the trie root's 38,000 took 95 s), and a first
+version of the target was stopped by the kernel at 7.0 GB after 26 minutes,
+still in Verilator. The target therefore first writes a functional netlist
+(``make gate-functional``), in which Yosys replaces every standard cell by the
+function and flop or latch of its cell in the Liberty files that synthesis
+mapped to. The design hierarchy and the macro instances are kept. Verilator is
+two-state and ignores specify blocks, so the vendor models would add only
+their logic function, which the Liberty files give directly. The X behaviour
+of the vendor models is checked by ``make gate-reset``. ``GATE_TB_LIST`` names
+another testbench file list when needed.
+
+The figures below were measured with two cores on a shared machine at a load
+average of 8 to 20, so wall times exceed CPU times.
+
+.. list-table:: Gate-level netlist of the ``small`` build
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Measured by
+   * - Cells
+     - 349,100, of which 33,837 flops, 18 clock gate latches and 409
+       ``fakeram7_2048x39`` macros
+     - ``make gate-test`` (synthesis report)
+   * - Cells in distinct modules
+     - 154,117 (the 15 trie stages and the 16 rule entries are one module
+       each)
+     - ``make gate-test`` (synthesis report)
+   * - Synthesis
+     - 609 s, 372 s CPU, 0.43 GB
+     - ``make gate-test``
+   * - Functional netlist (Yosys)
+     - 72 s, 1.8 GB
+     - ``make gate-test``
+   * - Verilator
+     - 394 s, 388 s CPU, 5.7 GB
+     - ``make gate-test``
+   * - C++ compile, two jobs at ``-O0``
+     - 401 s, 789 s CPU, 2.2 GB
+     - ``make gate-test``
+   * - ``small_classify``
+     - passed at seed 1 in 64 s, 3,001 keys with no mismatch. Run again at
+       the seed of ``acl_small_classify``, it checked the same 3,181 keys in
+       the same 10,342 cycles, with the same 1,867 hits, as that test on the
+       RTL
+     - ``make gate-test``, then its binary
+   * - Icarus build and run
+     - 539 s and 93 s, 3.6 GB
+     - ``make gate-reset``
+   * - Reset from X
+     - passed: every control output known in reset and after it, and
+       ``key_ready_o`` high 2 cycles after the release
+     - ``make gate-reset``
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+These faults were planted on purpose in a copy of the functional netlist
+outside the repository, to show what ``make gate-test`` catches. Each copy was
+built with the target's Verilator and compiler options and run at the seed of
+``acl_small_classify``. Neither is a switch in the netlist flow or the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test bug
+     - Change in the copy
+     - Outcome
+   * - Inverted result bit
+     - The resolve's result register takes result bit 10 (action bit 9)
+       inverted
+     - Failed: all 3,181 results mismatched, the first one at cycle 4,478
+   * - Label compare of one bit
+     - In the rule entry (all 16 instances), the equality of destination
+       label bit 1 with the rule's value is replaced by the key bit, so a key
+       bit of 1 also matches a rule bit of 0
+     - Not caught: the same figures as without the fault. A label bit is
+       compared only within the key's label length, so bit 1 counts only for
+       destination labels of 19 or 20 bits, and the test's labels are shorter

@@ -86,7 +86,7 @@ time. Each target can also be run alone:
 | `make synth` | ORFS synthesis of the full default build for ASAP7 and timing at the slow corner, outside CI |
 | `make synth-unit UNIT=<module>` | The same for one unit at full size |
 | `make pnr` | ORFS layout of the units of `syn/units.mk`, one at a time, and the pass check `syn/check_pnr.py`, outside CI |
-| `make gate-reset`, `make gate-test` | Gate-level checks of a reduced smallest build: reset from X in Icarus, and one top-level test under Verilator, outside CI |
+| `make gate-reset`, `make gate-test` | Gate-level checks of the `small` build (`rtl/cay_acl_small.f`): reset from X in Icarus with the ASAP7 cell models, and one top-level test under Verilator on the netlist with each cell replaced by its Liberty function, outside CI |
 
 The long variants of the change tests, with 200 changes per shape, run with
 `python3 dv/run_tests.py --test-list dv/tests/list_long.txt`, outside CI.
@@ -165,12 +165,17 @@ port range encoder are laid out at full size. One unit has passed so far:
 | `cay_tcam_bank` | 8 of 128 entries, 2,299 um2 at 50 % | stopped in detailed routing at 5,159 violations | `make pnr-cay_tcam_bank` |
 | `cay_key_frontend`, `cay_update_engine`, `cay_reg_window` | full size | not run | |
 
-Gate level (`make gate-reset`): the netlist of the smallest build with 256
-trie words, 2,048 results and two rules per bank (276,609 cells, made from the
-RTL before the trie timing and bank update register changes), started from X
-in Icarus with the ASAP7 cell models, leaves reset with every control output
-known. The top-level test on that netlist (`make gate-test`) built but did not
-end within 20 minutes. Release 1.0 is not claimed.
+Gate level, on the netlist of the `small` build (one bank of 16 rules, 64
+trie words per stage, 256 results, no source trie, ranges or counters). The
+method is in the gate-level section of `doc/verification.rst`:
+
+| Check | Result | Measured by |
+|-------|--------|-------------|
+| Synthesis | 349,100 cells in 10 minutes | `make gate-test` |
+| Reset from X in Icarus with the ASAP7 cell models | passed: every control output known in reset and in the 400 cycles after it | `make gate-reset` |
+| `small_classify` under Verilator, each cell replaced by its Liberty function | passed: 3,001 keys with no mismatch in 64 s, after a 13-minute build on two cores | `make gate-test` |
+
+Release 1.0 is not claimed.
 
 Open points, failed targets and checks that were not run are listed in
 `doc/known_issues.rst`.
