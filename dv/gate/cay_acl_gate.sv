@@ -53,13 +53,16 @@ module cay_acl
   // against the wrong reference
   initial begin
     if (!SameBuild) begin
-      $fatal(
-          1, {"%m: testbench and netlist builds differ: SrcTrieEn %0d/%0d, PortRangeEn %0d/%0d, ",
-              "CountersEn %0d/%0d, TrieWords %0d/%0d, TrieResults %0d/%0d, Banks %0d/%0d, ",
-              "BankRules %0d/%0d"}, SrcTrieEn, cay_acl_netlist_pkg::SrcTrieEn, PortRangeEn,
-          cay_acl_netlist_pkg::PortRangeEn, CountersEn, cay_acl_netlist_pkg::CountersEn, TrieWords,
-          cay_acl_netlist_pkg::TrieWords, TrieResults, cay_acl_netlist_pkg::TrieResults, Banks,
-          cay_acl_netlist_pkg::Banks, BankRules, cay_acl_netlist_pkg::BankRules);
+      $display(
+          "testbench: SrcTrieEn %0d PortRangeEn %0d CountersEn %0d TrieWords %0d TrieResults %0d Banks %0d BankRules %0d",
+          SrcTrieEn, PortRangeEn, CountersEn, TrieWords, TrieResults, Banks, BankRules);
+      $display(
+          "netlist:   SrcTrieEn %0d PortRangeEn %0d CountersEn %0d TrieWords %0d TrieResults %0d Banks %0d BankRules %0d",
+          cay_acl_netlist_pkg::SrcTrieEn, cay_acl_netlist_pkg::PortRangeEn,
+          cay_acl_netlist_pkg::CountersEn, cay_acl_netlist_pkg::TrieWords,
+          cay_acl_netlist_pkg::TrieResults, cay_acl_netlist_pkg::Banks,
+          cay_acl_netlist_pkg::BankRules);
+      $fatal(1, "%m: the testbench and the netlist are of different builds");
     end
     $display("gate-level netlist: %0d bank(s) of %0d rules, %0d trie words, %0d results", Banks,
              BankRules, TrieWords, TrieResults);
