@@ -92,7 +92,7 @@ limit. Each target can also be run alone:
 | `make synth` | ORFS synthesis of the full default build for ASAP7 and timing at the slow corner, outside CI |
 | `make synth-unit UNIT=<module>` | The same for one unit at full size |
 | `make pnr` | ORFS layout of the units of `syn/units.mk`, one at a time, and the pass check `syn/check_pnr.py`, outside CI |
-| `make gate-reset`, `make gate-test` | Gate-level checks of a reduced smallest build: reset from X in Icarus, and one top-level test under Verilator, outside CI |
+| `make gate-reset`, `make gate-test` | Gate-level checks of the `small` build (`rtl/cay_acl_small.f`): reset from X in Icarus with the ASAP7 cell models, and one top-level test under Verilator on the netlist with each cell replaced by its Liberty function, outside CI |
 
 The long variants of the change tests, with 200 changes per shape, run with
 `python3 dv/run_tests.py --test-list dv/tests/list_long.txt`, outside CI.
@@ -183,12 +183,17 @@ after clock tree synthesis in any of them:
 | `cay_trie_stage` | 256 words, 4 macros, 230 x 206 um die, 14,150 cells, 12,875 um2 at 28 % | no global routing overflow (30 in the study of the earlier floorplan, 8,210 in its full run); stopped at 20 % of the first detailed routing pass with no violations, when its memory had reached 10.7 GB, after 105 minutes; after clock tree synthesis setup +249.0 ps (WC), +919.0 ps (BC), hold +12.4 ps (WC), 0.0 ps (BC) | `make pnr-cay_trie_stage` |
 | `cay_tcam_bank` | 8 of 128 entries, 100 um square die, 14,438 cells, 2,316 um2 at 24 % | stopped unfinished after 96 minutes at 20 % of the first detailed routing pass, with no violations (5,159 in the earlier floorplan); no global routing overflow; after clock tree synthesis setup +573.1 ps (WC), +586.6 ps (BC), hold +52.2 ps (WC), +22.8 ps (BC); 3.8 GB | `make pnr-cay_tcam_bank` |
 
-Gate level (`make gate-reset`): the netlist of the smallest build with 256
-trie words, 2,048 results and two rules per bank (276,609 cells, made from the
-RTL before the trie timing and bank update register changes), started from X
-in Icarus with the ASAP7 cell models, leaves reset with every control output
-known. The top-level test on that netlist (`make gate-test`) built but did not
-end within 20 minutes. Release 1.0 is not claimed.
+Gate level, on the netlist of the `small` build (one bank of 16 rules, 64
+trie words per stage, 256 results, no source trie, ranges or counters). The
+method is in the gate-level section of `doc/verification.rst`:
+
+| Check | Result | Measured by |
+|-------|--------|-------------|
+| Synthesis | 349,100 cells in 10 minutes | `make gate-test` |
+| Reset from X in Icarus with the ASAP7 cell models | passed: every control output known in reset and in the 400 cycles after it | `make gate-reset` |
+| `small_classify` under Verilator, each cell replaced by its Liberty function | passed: 3,001 keys with no mismatch in 64 s, after a 13-minute build on two cores | `make gate-test` |
+
+Release 1.0 is not claimed.
 
 Open points, failed targets and checks that were not run are listed in
 `doc/known_issues.rst`.
