@@ -527,7 +527,7 @@ with a table of the steps and then the test runner's own ``N passed, M
 failed`` line, and it exits non-zero when any step fails.
 
 ``dv/run_tests.py`` builds each testbench once per build and runs every test
-of that testbench on the one binary. The two builds of ``cay_acl_tb`` start
+of that testbench on the one binary. The three builds of ``cay_acl_tb`` start
 first, with half the cores each, because their C++ takes longest. Every test
 starts as soon as its testbench is built, and among the tests that are ready
 the longest expected one starts first. The expected time is the test's time in
