@@ -99,6 +99,10 @@ Targets and checks
        each, because ``cay_sram_array`` tiles only the 256 x 256 and 2048 x
        39 one-port macros, so the area of this netlist says nothing about a
        64-word stage. ``fakeram7_64x256`` would fit one.
+       ``small_classify`` makes no label of 19 or 20 bits, so a netlist
+       fault in the compare of the label bits that only such labels use was
+       not caught when planted on a copy of the netlist. An inverted result
+       bit on a copy was caught.
    * - Init done registered twice
      - Not folded. The register window delays init done by one cycle to open
        its ports, and the key front end's ready register plans key ready from
