@@ -59,10 +59,9 @@ module cay_acl
   logic                              init_done;
   logic                              slot_req;
   logic                              slot_grant;
-  // Without the source trie or the ranges their slot bus copies have no reader
-  /* verilator lint_off UNUSEDSIGNAL */
-  cay_slot_bus_t  [  SlotCopies-1:0] slot_bus;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              slot_load;
+  cay_slot_ctl_t                     slot_ctl;
+  logic           [SlotDataBits-1:0] slot_data;
   logic                              key_accept;
   logic                              key_accept_epoch;
   logic                              result_fire;
@@ -73,8 +72,6 @@ module cay_acl
   cay_cmd_entry_t                    cmd;
   logic                              halt;
   logic                              flush;
-  cay_rdata_t                        readback;
-  logic                              readback_set;
   logic                              err_invalid;
   logic                              err_range;
   logic                              err_discarded;
@@ -98,19 +95,19 @@ module cay_acl
 
   // Read-back and fault returns
   logic                              frontend_rd_valid;
-  cay_rdata_t                        frontend_rd_data;
+  logic [FrontEndReadBits-1:0]       frontend_rd_data;
   logic                              src_trie_rd_valid;
-  cay_rdata_t                        src_trie_rd_data;
+  logic [TrieReadBits-1:0]           src_trie_rd_data;
   logic                              dst_trie_rd_valid;
-  cay_rdata_t                        dst_trie_rd_data;
+  logic [TrieReadBits-1:0]           dst_trie_rd_data;
   logic                              range_rd_valid;
-  cay_rdata_t                        range_rd_data;
+  logic [RangeReadBits-1:0]          range_rd_data;
   logic                              array_rd_valid;
-  cay_rdata_t                        array_rd_data;
+  logic [ArrayReadBits-1:0]          array_rd_data;
   logic                              resolve_rd_valid;
-  cay_rdata_t                        resolve_rd_data;
+  logic [ResolveReadBits-1:0]        resolve_rd_data;
   logic                              rd_valid;
-  cay_rdata_t                        rd_data;
+  logic [ReadBits-1:0]               rd_data;
   logic                              src_epoch_fault;
   logic                              dst_epoch_fault;
 
@@ -120,6 +117,7 @@ module cay_acl
   cay_key_frontend u_frontend (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .test_en_i      (test_en_i),
       .key_valid_i    (key_valid_i),
       .key_ready_o    (key_ready_o),
       .key_i          (key_i),
@@ -130,7 +128,9 @@ module cay_acl
       .credit_return_i(result_fire),
       .accept_o       (key_accept),
       .accept_epoch_o (key_accept_epoch),
-      .slot_bus_i     (slot_bus[SlotCopyFrontEnd]),
+      .slot_load_i    (slot_load),
+      .slot_ctl_i     (slot_ctl),
+      .slot_data_i    (slot_data[FrontEndSlotBits-1:0]),
       .retire_i       (retire),
       .rd_valid_o     (frontend_rd_valid),
       .rd_data_o      (frontend_rd_data),
@@ -148,12 +148,14 @@ module cay_acl
     ) u_src_trie (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
+        .test_en_i      (test_en_i),
         .epoch_i        (epoch),
         .ctl_i          (trie_req.ctl),
         .addr_i         (trie_req.src_addr),
         .label_o        (src_label),
-        .slot_bus_near_i(slot_bus[SlotCopySrcNear]),
-        .slot_bus_far_i (slot_bus[SlotCopySrcFar]),
+        .slot_load_i    (slot_load),
+        .slot_ctl_i     (slot_ctl),
+        .slot_data_i    (slot_data[TrieSlotBits-1:0]),
         .retire_i       (retire),
         .rd_valid_o     (src_trie_rd_valid),
         .rd_data_o      (src_trie_rd_data),
@@ -174,12 +176,14 @@ module cay_acl
   ) u_dst_trie (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .test_en_i      (test_en_i),
       .epoch_i        (epoch),
       .ctl_i          (trie_req.ctl),
       .addr_i         (trie_req.dst_addr),
       .label_o        (dst_label),
-      .slot_bus_near_i(slot_bus[SlotCopyDstNear]),
-      .slot_bus_far_i (slot_bus[SlotCopyDstFar]),
+      .slot_load_i    (slot_load),
+      .slot_ctl_i     (slot_ctl),
+      .slot_data_i    (slot_data[TrieSlotBits-1:0]),
       .retire_i       (retire),
       .rd_valid_o     (dst_trie_rd_valid),
       .rd_data_o      (dst_trie_rd_data),
@@ -191,11 +195,14 @@ module cay_acl
     cay_port_range u_range (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .test_en_i  (test_en_i),
         .epoch_i    (epoch),
         .req_i      (range_req),
         .src_range_o(src_range),
         .dst_range_o(dst_range),
-        .slot_bus_i (slot_bus[SlotCopyRange]),
+        .slot_load_i(slot_load),
+        .slot_ctl_i (slot_ctl),
+        .slot_data_i(slot_data[RangeSlotBits-1:0]),
         .retire_i   (retire),
         .rd_valid_o (range_rd_valid),
         .rd_data_o  (range_rd_data)
@@ -221,7 +228,9 @@ module cay_acl
       .dst_label_i   (dst_label),
       .src_range_i   (src_range),
       .dst_range_i   (dst_range),
-      .slot_bus_i    (slot_bus[SlotCopyMatch]),
+      .slot_load_i   (slot_load),
+      .slot_ctl_i    (slot_ctl),
+      .slot_data_i   (slot_data[ArraySlotBits-1:0]),
       .retire_i      (retire),
       .rd_valid_o    (array_rd_valid),
       .rd_data_o     (array_rd_data),
@@ -236,23 +245,27 @@ module cay_acl
   ) u_resolve (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .test_en_i     (test_en_i),
       .epoch_i       (epoch),
       .match_i       (match),
       .result_valid_o(result_valid_o),
       .result_ready_i(result_ready_i),
       .result_o      (result_o),
-      .slot_bus_i    (slot_bus[SlotCopyMatch]),
+      .slot_load_i   (slot_load),
+      .slot_ctl_i    (slot_ctl),
+      .slot_data_i   (slot_data[ResolveSlotBits-1:0]),
       .retire_i      (retire),
       .rd_valid_o    (resolve_rd_valid),
       .rd_data_o     (resolve_rd_data),
       .init_done_o   (init_done)
   );
 
-  // Merge read-back returns; idle units drive zero
+  // Merge read-back returns, widened to the widest image. Idle units drive zero.
   assign rd_valid = frontend_rd_valid | src_trie_rd_valid | dst_trie_rd_valid | range_rd_valid
                   | array_rd_valid | resolve_rd_valid;
-  assign rd_data  = frontend_rd_data | src_trie_rd_data | dst_trie_rd_data | range_rd_data
-                  | array_rd_data | resolve_rd_data;
+  assign rd_data  = ReadBits'(frontend_rd_data) | ReadBits'(src_trie_rd_data)
+                  | ReadBits'(dst_trie_rd_data) | ReadBits'(range_rd_data)
+                  | ReadBits'(array_rd_data) | ReadBits'(resolve_rd_data);
 
   // Update engine and epoch controller
   cay_update_engine #(
@@ -272,7 +285,9 @@ module cay_acl
       .flush_i        (flush),
       .slot_req_o     (slot_req),
       .slot_grant_i   (slot_grant),
-      .slot_bus_o     (slot_bus),
+      .slot_load_o    (slot_load),
+      .slot_ctl_o     (slot_ctl),
+      .slot_data_o    (slot_data),
       .epoch_o        (epoch),
       .retire_o       (retire),
       .accept_i       (key_accept),
@@ -280,9 +295,6 @@ module cay_acl
       .result_fire_i  (result_fire),
       .result_epoch_i (result_o.epoch),
       .rd_valid_i     (rd_valid),
-      .rd_data_i      (rd_data),
-      .readback_o     (readback),
-      .readback_set_o (readback_set),
       .err_invalid_o  (err_invalid),
       .err_range_o    (err_range),
       .err_discarded_o(err_discarded),
@@ -326,8 +338,8 @@ module cay_acl
       .engine_busy_i  (engine_busy),
       .drain_pending_i(drain_pending),
       .init_done_i    (init_done),
-      .readback_i     (readback),
-      .readback_set_i (readback_set),
+      .rd_valid_i     (rd_valid),
+      .rd_data_i      (rd_data),
       .err_invalid_i  (err_invalid),
       .err_range_i    (err_range),
       .err_discarded_i(err_discarded),
@@ -336,6 +348,44 @@ module cay_acl
       .lookup_banks_i (lookup_banks),
       .irq_o          (irq_o)
   );
+
+`ifndef SYNTHESIS
+  // Check every slot register against the destination trie's near copy. Each
+  // group loads its own copy from the same engine signals in the same cycle.
+  cay_slot_ctl_t                   slot_reference;
+  logic          [SlotDataBits-1:0] slot_reference_data;
+  logic                            slot_held;
+
+  assign slot_reference      = u_dst_trie.u_slot_near.ctl_o;
+  assign slot_reference_data = SlotDataBits'(u_dst_trie.u_slot_near.data_o);
+  assign slot_held           = slot_reference.op != SlotIdle;
+
+  `CAY_ASSERT(SlotHeldStable_A, slot_held |=> !slot_held || $stable(slot_reference)
+                                && $stable(slot_reference_data))
+  `CAY_ASSERT(SlotEpochNext_A, slot_held |-> slot_reference.epoch == !epoch)
+  `CAY_ASSERT(SlotDstFarAgrees_A, (u_dst_trie.u_slot_far.ctl_o == slot_reference)
+              && (u_dst_trie.u_slot_far.data_o == slot_reference_data[TrieFarSlotBits-1:0]))
+  `CAY_ASSERT(SlotFrontEndAgrees_A, (u_frontend.u_slot.ctl_o == slot_reference)
+              && (u_frontend.u_slot.data_o == slot_reference_data[FrontEndSlotBits-1:0]))
+  `CAY_ASSERT(SlotArrayAgrees_A, (u_array.u_slot.ctl_o == slot_reference)
+              && (u_array.u_slot.data_o == slot_reference_data[ArraySlotBits-1:0]))
+  `CAY_ASSERT(SlotResolveAgrees_A, (u_resolve.u_slot.ctl_o == slot_reference)
+              && (u_resolve.u_slot.data_o == slot_reference_data[ResolveSlotBits-1:0]))
+
+  if (SrcTrieEn) begin : gen_src_slot_check
+    `CAY_ASSERT(SlotSrcNearAgrees_A, (gen_src_trie.u_src_trie.u_slot_near.ctl_o == slot_reference)
+                && (gen_src_trie.u_src_trie.u_slot_near.data_o
+                    == slot_reference_data[TrieNearSlotBits-1:0]))
+    `CAY_ASSERT(SlotSrcFarAgrees_A, (gen_src_trie.u_src_trie.u_slot_far.ctl_o == slot_reference)
+                && (gen_src_trie.u_src_trie.u_slot_far.data_o
+                    == slot_reference_data[TrieFarSlotBits-1:0]))
+  end
+
+  if (PortRangeEn) begin : gen_range_slot_check
+    `CAY_ASSERT(SlotRangeAgrees_A, (gen_range.u_range.u_slot.ctl_o == slot_reference)
+                && (gen_range.u_range.u_slot.data_o == slot_reference_data[RangeSlotBits-1:0]))
+  end
+`endif
 
   // Latency budget adds up
   `CAY_ASSERT_INIT(LatencyBudget_A, LatencySum == Latency)

@@ -193,15 +193,17 @@ package cay_acl_pkg;
     SlotRead  = 2'd2
   } cay_slot_op_e;
 
+  // Slot control as every table group holds it. The op field is loaded every
+  // cycle and the others only with each command.
   typedef struct packed {
     cay_slot_op_e             op;
     cay_table_e               table_id;
     logic                     clear;
     logic                     epoch;
     logic [CmdIndexWidth-1:0] index;
-    logic [StagingBits-1:0]   data;
-  } cay_slot_bus_t;
+  } cay_slot_ctl_t;
 
+  // Read-back registers of the register window, zero-extended table images
   typedef logic [StagingBits-1:0] cay_rdata_t;
 
   // Class table entry
@@ -381,37 +383,39 @@ package cay_acl_pkg;
   localparam int unsigned TrieResultBits = $bits(cay_trie_result_t);
   localparam int unsigned TrieRootBits = $bits(cay_trie_root_t);
 
-  // Slot bus copies, one per group of tables. The engine loads every copy
-  // from the same command, and each copy carries only the data bits that its
-  // tables take, so that no copy drives more than about 32 loads.
-  typedef enum logic [2:0] {
-    SlotCopySrcNear  = 3'd0,
-    SlotCopySrcFar   = 3'd1,
-    SlotCopyDstNear  = 3'd2,
-    SlotCopyDstFar   = 3'd3,
-    SlotCopyFrontEnd = 3'd4,
-    SlotCopyRange    = 3'd5,
-    SlotCopyMatch    = 3'd6
-  } cay_slot_copy_e;
-
-  localparam int unsigned SlotCopies = 7;
-
-  // The near copy of a trie serves the root and stages 1 to 8, the far copy
-  // stages 9 to 15 and the result table
-  localparam int unsigned SlotNearStages = 8;
+  localparam int unsigned RangeBits = $bits(cay_range_t);
+  localparam int unsigned RuleValidBits = 2;
 
   function automatic int unsigned max_bits(int unsigned a, int unsigned b);
     return (a > b) ? a : b;
   endfunction
 
-  // Data bits of each copy
-  function automatic int unsigned slot_copy_bits(cay_slot_copy_e copy);
-    unique case (copy)
-      SlotCopyFrontEnd: return max_bits(ClassEntryBits, BankCount);
-      SlotCopyRange:    return $bits(cay_range_t);
-      SlotCopyMatch:    return max_bits(RuleWriteBits, ActionWidth);
-      default:          return max_bits(max_bits(TrieWordWidth, TrieRootBits), TrieResultBits);
-    endcase
-  endfunction
+  // Slot data bits of each table group, as wide as its widest write image.
+  // The near half of a trie holds the root and stages 1 to 8, the far half
+  // stages 9 to 15 and the result table.
+  localparam int unsigned SlotNearStages = 8;
+  localparam int unsigned FrontEndSlotBits = max_bits(ClassEntryBits, BankCount);
+  localparam int unsigned RangeSlotBits = RangeBits;
+  localparam int unsigned TrieNearSlotBits = max_bits(TrieRootBits, TrieWordWidth);
+  localparam int unsigned TrieFarSlotBits = max_bits(TrieWordWidth, TrieResultBits);
+  localparam int unsigned TrieSlotBits = max_bits(TrieNearSlotBits, TrieFarSlotBits);
+  localparam int unsigned ArraySlotBits = RuleWriteBits;
+  localparam int unsigned ResolveSlotBits = ActionWidth;
+  localparam int unsigned SlotDataBits = max_bits(
+      max_bits(max_bits(FrontEndSlotBits, RangeSlotBits), TrieSlotBits),
+      max_bits(ArraySlotBits, ResolveSlotBits)
+  );
+
+  // Read-back bits of each unit, as wide as its widest read image
+  localparam int unsigned FrontEndReadBits = max_bits(ClassEntryBits, BankCount);
+  localparam int unsigned RangeReadBits = RangeBits;
+  localparam int unsigned TrieReadBits = max_bits(max_bits(TrieRootBits, TrieWordWidth),
+                                                  TrieResultBits);
+  localparam int unsigned ArrayReadBits = RuleValidBits;
+  localparam int unsigned ResolveReadBits = max_bits(ActionWidth, CounterWidth);
+  localparam int unsigned ReadBits = max_bits(
+      max_bits(max_bits(FrontEndReadBits, RangeReadBits), TrieReadBits),
+      max_bits(ArrayReadBits, ResolveReadBits)
+  );
 
 endpackage

@@ -32,16 +32,14 @@ ifeq ($(DESIGN_NAME),cay_trie_stage)
 endif
 
 ifeq ($(DESIGN_NAME),cay_tcam_bank)
-  # Eight of the 128 rule entries, which are all alike. At 50 % utilization
-  # the die was 70 um square, and the pin placer put the 553 pins in a few
-  # clusters (69 pins in the 10 um at one corner, 124 in 20 um of another
-  # edge) among cells packed at the placement density. Detailed routing was
-  # stopped at 5,159 violations in its first pass. The die is now 100 um
-  # square, about 23 % utilization, with the pins spread.
+  # Eight of the 128 rule entries, which are all alike. About 2,300 um2 of
+  # cells and 553 pins. A 100 um die at 24 % held 1.0 million V1 shapes of the
+  # row power vias in the router's region query, so the die is sized for the
+  # cells at about 45 %, with the pins spread over its 288 um of edge.
   export VERILOG_TOP_PARAMS ?= Entries 8
   export CORE_UTILIZATION =
-  export DIE_AREA = 0 0 100 100
-  export CORE_AREA = 1 1 99 99
+  export DIE_AREA = 0 0 74 74
+  export CORE_AREA = 1 1 73 73
   export PLACE_PINS_ARGS = $(CAY_SPREAD_PINS)
 endif
 
