@@ -28,9 +28,12 @@ module cay_sram_array #(
 `endif
 
   if (UseMacros) begin : gen_macros
-    localparam bit WideMacro = SinglePort && ((Words % 256) == 0) && ((Width % 256) == 0);
-    localparam int unsigned MacroWords = !SinglePort ? 128 : WideMacro ? 256 : 2048;
-    localparam int unsigned MacroWidth = !SinglePort ? 64 : WideMacro ? 256 : 39;
+    // Take 256-bit wide macros for wide words, 64 words deep below 256 words
+    localparam bit WideWords = SinglePort && ((Width % 256) == 0);
+    localparam bit WideMacro = WideWords && ((Words % 256) == 0);
+    localparam bit ShortMacro = WideWords && !WideMacro && ((Words % 64) == 0);
+    localparam int unsigned MacroWords = !SinglePort ? 128 : WideMacro ? 256 : ShortMacro ? 64 : 2048;
+    localparam int unsigned MacroWidth = !SinglePort ? 64 : (WideMacro || ShortMacro) ? 256 : 39;
     localparam int unsigned MacroAddrWidth = $clog2(MacroWords);
     localparam int unsigned Rows = (Words + MacroWords - 1) / MacroWords;
     localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
@@ -100,6 +103,15 @@ module cay_sram_array #(
           );
         end else if (WideMacro) begin : gen_wide
           fakeram7_256x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_re),
+              .we_in  (row_we),
+              .addr_in(macro_raddr),
+              .wd_in  (wdata_padded[c*MacroWidth+:MacroWidth]),
+              .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (ShortMacro) begin : gen_short
+          fakeram7_64x256 u_macro (
               .clk    (clk_i),
               .ce_in  (row_re),
               .we_in  (row_we),

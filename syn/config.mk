@@ -33,7 +33,7 @@ export CAY_MERGE_MODULES ?= cay_clock_gate cay_tcam_entry cay_tcam_bank cay_trie
 export SDC_FILE = $(CAY_ROOT)/syn/cay_acl.sdc
 
 # Memory macros
-CAY_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64
+CAY_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(CAY_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(CAY_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -2,7 +2,7 @@
 
 module cay_wrappers_tb;
 
-  localparam int unsigned Checkers = 13;
+  localparam int unsigned Checkers = 14;
 
   logic clk = 1'b0;
   logic [Checkers-1:0] done;
@@ -49,6 +49,17 @@ module cay_wrappers_tb;
       .clk_i   (clk),
       .done_o  (done[3]),
       .errors_o(errors[3])
+  );
+
+  // Trie stage of the small build, on 64-word macros
+  cay_wrappers_sp_check #(
+      .Words(64),
+      .Width(1024),
+      .Name ("sram_sp 64x1024")
+  ) u_sp_short (
+      .clk_i   (clk),
+      .done_o  (done[13]),
+      .errors_o(errors[13])
   );
 
   // Counter-sized 1R1W array and one that stays in flops
