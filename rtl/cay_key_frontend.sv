@@ -5,68 +5,73 @@
 module cay_key_frontend
   import cay_acl_pkg::*;
 (
-    input  logic           clk_i,
-    input  logic           rst_ni,
-    input  logic           key_valid_i,
-    output logic           key_ready_o,
-    input  cay_key_t       key_i,
-    input  logic           enable_i,
-    input  logic           epoch_i,
-    input  logic           slot_req_i,
-    output logic           slot_grant_o,
-    input  logic           credit_return_i,
-    output logic           accept_o,
-    output logic           accept_epoch_o,
-    input  cay_slot_bus_t  slot_bus_i,
-    input  logic           retire_i,
-    output logic           rd_valid_o,
-    output cay_rdata_t     rd_data_o,
-    output cay_trie_req_t  trie_req_o,
-    output cay_range_req_t range_req_o,
-    output cay_side_t      side_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  test_en_i,
+    input  logic                                  key_valid_i,
+    output logic                                  key_ready_o,
+    input  cay_key_t                              key_i,
+    input  logic                                  enable_i,
+    input  logic                                  epoch_i,
+    input  logic                                  slot_req_i,
+    output logic                                  slot_grant_o,
+    input  logic                                  credit_return_i,
+    output logic                                  accept_o,
+    output logic                                  accept_epoch_o,
+    input  logic                                  slot_load_i,
+    input  cay_slot_ctl_t                         slot_ctl_i,
+    input  logic           [FrontEndSlotBits-1:0] slot_data_i,
+    input  logic                                  retire_i,
+    output logic                                  rd_valid_o,
+    output logic           [FrontEndReadBits-1:0] rd_data_o,
+    output cay_trie_req_t                         trie_req_o,
+    output cay_range_req_t                        range_req_o,
+    output cay_side_t                             side_o
 );
 
   localparam int unsigned CopyCount = 2;
   localparam int unsigned CreditWidth = $clog2(ResultQueueDepth + 1);
   localparam logic [CreditWidth-1:0] CreditMax = CreditWidth'(ResultQueueDepth);
   localparam int unsigned ClassIndexWidth = $clog2(ClassCount);
-  localparam int unsigned ReadWidth = ClassEntryBits;
+  localparam int unsigned ReadWidth = FrontEndReadBits;
   localparam int unsigned SideWidth = $bits(cay_side_t);
   localparam int unsigned RangeDelay = AtRange - AtTrie + 1;
   localparam int unsigned AssemblyDelay = AtAssembly - AtRange;
 
-  logic                                                   accept;
-  logic             [    CreditWidth-1:0]                 credit_d;
-  logic             [    CreditWidth-1:0]                 credit_q;
-  logic                                                   ready_d;
-  logic                                                   ready_q;
-  logic                                                   grant_q;
-  cay_pipe_ctl_t                                          in_ctl_q;
-  cay_key_t                                               in_key_q;
-  cay_class_entry_t [      CopyCount-1:0][ClassCount-1:0] class_q;
-  logic             [      CopyCount-1:0][ BankCount-1:0] default_mask_q;
-  cay_class_entry_t [     ClassCount-1:0]                 lookup_entries;
-  logic             [     ClassCount-1:0]                 class_match;
-  logic             [     ClassCount-1:0]                 class_first;
-  logic             [      BankCount-1:0]                 bank_mask;
-  logic                                                   slot_here;
-  logic                                                   class_slot;
-  logic                                                   mask_slot;
-  logic                                                   class_write;
-  logic                                                   mask_write;
-  logic                                                   table_read;
-  logic             [ClassIndexWidth-1:0]                 class_index;
-  cay_class_entry_t                                       class_image;
-  logic             [      BankCount-1:0]                 mask_image;
-  logic             [      ReadWidth-1:0]                 read_image;
-  logic                                                   rd_valid_q;
-  logic             [      ReadWidth-1:0]                 rd_image_q;
-  cay_pipe_ctl_t                                          trie_ctl_q;
-  logic             [      AddrWidth-1:0]                 trie_src_addr_q;
-  logic             [      AddrWidth-1:0]                 trie_dst_addr_q;
-  cay_side_t                                              side_d;
-  cay_side_t                                              side_range;
-  cay_side_t                                              side_assembly;
+  logic                                                    accept;
+  logic             [     CreditWidth-1:0]                 credit_d;
+  logic             [     CreditWidth-1:0]                 credit_q;
+  logic                                                    ready_d;
+  logic                                                    ready_q;
+  logic                                                    grant_q;
+  cay_pipe_ctl_t                                           in_ctl_q;
+  cay_key_t                                                in_key_q;
+  cay_class_entry_t [       CopyCount-1:0][ClassCount-1:0] class_q;
+  logic             [       CopyCount-1:0][ BankCount-1:0] default_mask_q;
+  cay_class_entry_t [      ClassCount-1:0]                 lookup_entries;
+  logic             [      ClassCount-1:0]                 class_match;
+  logic             [      ClassCount-1:0]                 class_first;
+  logic             [       BankCount-1:0]                 bank_mask;
+  logic                                                    slot_here;
+  logic                                                    class_slot;
+  logic                                                    mask_slot;
+  logic                                                    class_write;
+  logic                                                    mask_write;
+  logic                                                    table_read;
+  logic             [ ClassIndexWidth-1:0]                 class_index;
+  cay_class_entry_t                                        class_image;
+  logic             [       BankCount-1:0]                 mask_image;
+  logic             [       ReadWidth-1:0]                 read_image;
+  logic                                                    rd_valid_q;
+  logic             [       ReadWidth-1:0]                 rd_image_q;
+  cay_pipe_ctl_t                                           trie_ctl_q;
+  logic             [       AddrWidth-1:0]                 trie_src_addr_q;
+  logic             [       AddrWidth-1:0]                 trie_dst_addr_q;
+  cay_side_t                                               side_d;
+  cay_side_t                                               side_range;
+  cay_side_t                                               side_assembly;
+  cay_slot_ctl_t                                           slot_q;
+  logic             [FrontEndSlotBits-1:0]                 slot_data_q;
 
   // Count credits
   assign accept = key_valid_i && ready_q;
@@ -117,23 +122,37 @@ module cay_key_frontend
     end
   end
 
+  // Hold the slot beside the class table
+  cay_slot_reg #(
+      .DataBits(FrontEndSlotBits)
+  ) u_slot (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(test_en_i),
+      .load_i   (slot_load_i),
+      .ctl_i    (slot_ctl_i),
+      .data_i   (slot_data_i),
+      .ctl_o    (slot_q),
+      .data_o   (slot_data_q)
+  );
+
   // Decode slot at the class table read point
-  assign slot_here   = in_ctl_q.slot && (slot_bus_i.op != SlotIdle);
-  assign class_slot  = slot_here && (slot_bus_i.table_id == TableClass);
-  assign mask_slot   = slot_here && (slot_bus_i.table_id == TableDefaultMask);
-  assign class_write = class_slot && (slot_bus_i.op == SlotWrite);
-  assign mask_write  = mask_slot && (slot_bus_i.op == SlotWrite);
-  assign table_read  = (class_slot || mask_slot) && (slot_bus_i.op == SlotRead);
-  assign class_index = slot_bus_i.index[ClassIndexWidth-1:0];
-  assign class_image = slot_bus_i.data[ClassEntryBits-1:0];
-  assign mask_image  = slot_bus_i.data[BankCount-1:0];
+  assign slot_here   = in_ctl_q.slot && (slot_q.op != SlotIdle);
+  assign class_slot  = slot_here && (slot_q.table_id == TableClass);
+  assign mask_slot   = slot_here && (slot_q.table_id == TableDefaultMask);
+  assign class_write = class_slot && (slot_q.op == SlotWrite);
+  assign mask_write  = mask_slot && (slot_q.op == SlotWrite);
+  assign table_read  = (class_slot || mask_slot) && (slot_q.op == SlotRead);
+  assign class_index = slot_q.index[ClassIndexWidth-1:0];
+  assign class_image = slot_data_q[ClassEntryBits-1:0];
+  assign mask_image  = slot_data_q[BankCount-1:0];
 
   // Store two copies of the class table
   for (genvar c = 0; c < CopyCount; c++) begin : gen_copy
     logic copy_write;
     logic copy_retire;
 
-    assign copy_write  = slot_bus_i.epoch == 1'(c);
+    assign copy_write  = slot_q.epoch == 1'(c);
     assign copy_retire = retire_i && (epoch_i != 1'(c));
 
     for (genvar i = 0; i < ClassCount; i++) begin : gen_entry
@@ -192,8 +211,8 @@ module cay_key_frontend
   end
 
   // Read back one entry
-  assign read_image = class_slot ? ReadWidth'(class_q[slot_bus_i.epoch][class_index])
-                                 : ReadWidth'(default_mask_q[slot_bus_i.epoch]);
+  assign read_image = class_slot ? ReadWidth'(class_q[slot_q.epoch][class_index])
+                                 : ReadWidth'(default_mask_q[slot_q.epoch]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,7 +229,7 @@ module cay_key_frontend
   end
 
   assign rd_valid_o = rd_valid_q;
-  assign rd_data_o  = rd_valid_q ? cay_rdata_t'(rd_image_q) : '0;
+  assign rd_data_o  = rd_valid_q ? rd_image_q : '0;
 
   // Register the trie request
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -274,15 +293,15 @@ module cay_key_frontend
 
   assign side_o = side_assembly;
 
-  // Mark slot bus bits that no table here uses
+  // Mark slot fields that no table here uses
   logic unused_slot_bits;
-  assign unused_slot_bits = ^{slot_bus_i.clear,
-                              slot_bus_i.index[CmdIndexWidth-1:ClassIndexWidth],
-                              slot_bus_i.data[StagingBits-1:ClassEntryBits]};
+  assign unused_slot_bits = ^{slot_q.clear, slot_q.index[CmdIndexWidth-1:ClassIndexWidth]};
 
   // Check stage count and read width
   `CAY_ASSERT_INIT(FrontEndStages_A, LatFrontEnd == 2)
-  `CAY_ASSERT_INIT(ReadWidthFits_A, (ReadWidth >= BankCount) && (ReadWidth <= StagingBits))
+  `CAY_ASSERT_INIT(
+      ReadWidthFits_A,
+      (ReadWidth >= BankCount) && (ReadWidth >= ClassEntryBits) && (ReadWidth <= ReadBits))
 
   // Check admission and credits
   `CAY_ASSERT_KNOWN(ReadyKnown_A, key_ready_o)
@@ -298,10 +317,10 @@ module cay_key_frontend
   // Check slots
   `CAY_ASSERT(SlotReqPulse_A, slot_req_i |=> !slot_req_i)
   `CAY_ASSERT(ReadyLowInSlot_A, slot_grant_o |-> !key_ready_o)
-  `CAY_ASSERT(ClassIndexInRange_A, class_slot |-> (slot_bus_i.index < CmdIndexWidth'(ClassCount)))
-  `CAY_ASSERT(MaskIndexInRange_A, mask_slot |-> (slot_bus_i.index == '0))
+  `CAY_ASSERT(ClassIndexInRange_A, class_slot |-> (slot_q.index < CmdIndexWidth'(ClassCount)))
+  `CAY_ASSERT(MaskIndexInRange_A, mask_slot |-> (slot_q.index == '0))
   `CAY_ASSERT(NoWriteAtRetire_A, (class_write || mask_write) |-> !retire_i)
-  `CAY_ASSERT(SlotOpKnown_A, slot_here |-> (slot_bus_i.op inside {SlotWrite, SlotRead}))
+  `CAY_ASSERT(SlotOpKnown_A, slot_here |-> (slot_q.op inside {SlotWrite, SlotRead}))
 
   // Check pipeline words
   `CAY_ASSERT(SkidNotBoth_A, !(in_ctl_q.valid && in_ctl_q.slot))
@@ -309,10 +328,10 @@ module cay_key_frontend
   `CAY_ASSERT(RangeNotBoth_A, !(range_req_o.ctl.valid && range_req_o.ctl.slot))
   `CAY_ASSERT(SideNotBoth_A, !(side_o.ctl.valid && side_o.ctl.slot))
   // Look back only over cycles out of reset, because reset clears the words in flight
-  `CAY_ASSERT(KeyReachesTrie_A,
-              $past(rst_ni, 1) && $past(rst_ni, AtTrie) |-> trie_req_o.ctl.valid == $past(accept_o, AtTrie))
-  `CAY_ASSERT(MarkerReachesTrie_A,
-              $past(rst_ni, 1) && $past(rst_ni, AtTrie) |-> trie_req_o.ctl.slot == $past(slot_grant_o, AtTrie))
+  `CAY_ASSERT(KeyReachesTrie_A, $past(rst_ni, 1) && $past(rst_ni, AtTrie)
+                                |-> trie_req_o.ctl.valid == $past(accept_o, AtTrie))
+  `CAY_ASSERT(MarkerReachesTrie_A, $past(rst_ni, 1) && $past(rst_ni, AtTrie)
+                                   |-> trie_req_o.ctl.slot == $past(slot_grant_o, AtTrie))
   `CAY_ASSERT(BankOneHot_A, $onehot0(class_first))
   `CAY_ASSERT(ReadDataQuiet_A, !rd_valid_o |-> (rd_data_o == '0))
 

@@ -5,16 +5,19 @@
 module cay_port_range
   import cay_acl_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            epoch_i,
-    input  cay_range_req_t                  req_i,
-    output logic           [RangeCount-1:0] src_range_o,
-    output logic           [RangeCount-1:0] dst_range_o,
-    input  cay_slot_bus_t                   slot_bus_i,
-    input  logic                            retire_i,
-    output logic                            rd_valid_o,
-    output cay_rdata_t                      rd_data_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               test_en_i,
+    input  logic                               epoch_i,
+    input  cay_range_req_t                     req_i,
+    output logic           [   RangeCount-1:0] src_range_o,
+    output logic           [   RangeCount-1:0] dst_range_o,
+    input  logic                               slot_load_i,
+    input  cay_slot_ctl_t                      slot_ctl_i,
+    input  logic           [RangeSlotBits-1:0] slot_data_i,
+    input  logic                               retire_i,
+    output logic                               rd_valid_o,
+    output logic           [RangeReadBits-1:0] rd_data_o
 );
 
   localparam int unsigned CopyCount = 2;
@@ -22,30 +25,45 @@ module cay_port_range
   localparam int unsigned FieldSrc = 0;
   localparam int unsigned FieldDst = 1;
   localparam int unsigned RangeIndexWidth = $clog2(RangeCount);
-  localparam int unsigned RangeBits = $bits(cay_range_t);
 
-  cay_range_t [     FieldCount-1:0][ CopyCount-1:0][RangeCount-1:0] range_q;
-  logic       [     FieldCount-1:0][ PortWidth-1:0]                 port;
-  logic       [     FieldCount-1:0][RangeCount-1:0]                 match_d;
-  logic       [     FieldCount-1:0][RangeCount-1:0]                 match_q;
-  logic       [     FieldCount-1:0][RangeCount-1:0]                 vector_q;
-  logic                                                             range_slot;
-  logic                                                             range_write;
-  logic                                                             range_read;
-  logic                                                             slot_field;
-  logic       [RangeIndexWidth-1:0]                                 range_index;
-  cay_range_t                                                       range_image;
-  logic                                                             rd_valid_q;
-  cay_range_t                                                       rd_image_q;
+  cay_range_t    [     FieldCount-1:0][ CopyCount-1:0][RangeCount-1:0] range_q;
+  logic          [     FieldCount-1:0][ PortWidth-1:0]                 port;
+  logic          [     FieldCount-1:0][RangeCount-1:0]                 match_d;
+  logic          [     FieldCount-1:0][RangeCount-1:0]                 match_q;
+  logic          [     FieldCount-1:0][RangeCount-1:0]                 vector_q;
+  logic                                                                range_slot;
+  logic                                                                range_write;
+  logic                                                                range_read;
+  logic                                                                slot_field;
+  logic          [RangeIndexWidth-1:0]                                 range_index;
+  cay_range_t                                                          range_image;
+  logic                                                                rd_valid_q;
+  cay_range_t                                                          rd_image_q;
+  cay_slot_ctl_t                                                       slot_q;
+  logic          [  RangeSlotBits-1:0]                                 slot_data_q;
+
+  // Hold the slot beside the range tables
+  cay_slot_reg #(
+      .DataBits(RangeSlotBits)
+  ) u_slot (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(test_en_i),
+      .load_i   (slot_load_i),
+      .ctl_i    (slot_ctl_i),
+      .data_i   (slot_data_i),
+      .ctl_o    (slot_q),
+      .data_o   (slot_data_q)
+  );
 
   // Decode slot at the read point
-  assign range_slot = req_i.ctl.slot && (slot_bus_i.op != SlotIdle)
-                      && (slot_bus_i.table_id inside {TableSrcRange, TableDstRange});
-  assign range_write = range_slot && (slot_bus_i.op == SlotWrite);
-  assign range_read = range_slot && (slot_bus_i.op == SlotRead);
-  assign slot_field = slot_bus_i.table_id == TableDstRange;
-  assign range_index = slot_bus_i.index[RangeIndexWidth-1:0];
-  assign range_image = slot_bus_i.data[RangeBits-1:0];
+  assign range_slot = req_i.ctl.slot && (slot_q.op != SlotIdle)
+                      && (slot_q.table_id inside {TableSrcRange, TableDstRange});
+  assign range_write = range_slot && (slot_q.op == SlotWrite);
+  assign range_read = range_slot && (slot_q.op == SlotRead);
+  assign slot_field = slot_q.table_id == TableDstRange;
+  assign range_index = slot_q.index[RangeIndexWidth-1:0];
+  assign range_image = slot_data_q[RangeBits-1:0];
 
   // Range tables
   for (genvar f = 0; f < FieldCount; f++) begin : gen_field
@@ -57,7 +75,7 @@ module cay_port_range
       logic copy_write;
       logic copy_retire;
 
-      assign copy_write  = field_write && (slot_bus_i.epoch == 1'(c));
+      assign copy_write  = field_write && (slot_q.epoch == 1'(c));
       assign copy_retire = retire_i && (epoch_i != 1'(c));
 
       for (genvar i = 0; i < RangeCount; i++) begin : gen_entry
@@ -112,24 +130,22 @@ module cay_port_range
 
   always_ff @(posedge clk_i) begin
     if (range_read) begin
-      rd_image_q <= range_q[slot_field][slot_bus_i.epoch][range_index];
+      rd_image_q <= range_q[slot_field][slot_q.epoch][range_index];
     end
   end
 
   assign rd_valid_o = rd_valid_q;
-  assign rd_data_o  = rd_valid_q ? cay_rdata_t'(rd_image_q) : '0;
+  assign rd_data_o  = rd_valid_q ? RangeReadBits'(rd_image_q) : '0;
 
-  // Slot bus bits that no table here uses
+  // Slot fields that no table here uses
   logic unused_slot_bits;
-  assign unused_slot_bits = ^{slot_bus_i.clear,
-                              slot_bus_i.index[CmdIndexWidth-1:RangeIndexWidth],
-                              slot_bus_i.data[StagingBits-1:RangeBits]};
+  assign unused_slot_bits = ^{slot_q.clear, slot_q.index[CmdIndexWidth-1:RangeIndexWidth]};
 
   // Static checks
   `CAY_ASSERT_INIT(TwoStages_A, AtAssembly - AtRange == 2)
 
   // Slots and pipeline words
-  `CAY_ASSERT(IndexInRange_A, range_slot |-> (slot_bus_i.index < CmdIndexWidth'(RangeCount)))
+  `CAY_ASSERT(IndexInRange_A, range_slot |-> (slot_q.index < CmdIndexWidth'(RangeCount)))
   `CAY_ASSERT(NoWriteAtRetire_A, range_write |-> !retire_i)
   `CAY_ASSERT(NotBoth_A, !(req_i.ctl.valid && req_i.ctl.slot))
   `CAY_ASSERT(BubbleNoMatch_A, !$past(req_i.ctl.valid, 2) |-> (vector_q == '0))

@@ -6,35 +6,39 @@ module cay_frontend_props
     parameter int unsigned ReturnGap  = 4,
     parameter int unsigned ReadyBound = ReturnGap
 ) (
-    input logic          clk_i,
-    input logic          rst_ni,
-    input logic          key_valid_i,
-    input cay_key_t      key_i,
-    input logic          enable_i,
-    input logic          epoch_i,
-    input logic          slot_req_i,
-    input logic          credit_return_i,
-    input cay_slot_bus_t slot_bus_i,
-    input logic          retire_i
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic                                 test_en_i,
+    input logic                                 key_valid_i,
+    input cay_key_t                             key_i,
+    input logic                                 enable_i,
+    input logic                                 epoch_i,
+    input logic                                 slot_req_i,
+    input logic                                 credit_return_i,
+    input logic                                 slot_load_i,
+    input cay_slot_ctl_t                        slot_ctl_i,
+    input logic          [FrontEndSlotBits-1:0] slot_data_i,
+    input logic                                 retire_i
 );
 
   localparam int unsigned OutstandingWidth = $clog2(ResultQueueDepth + 1) + 1;
   localparam int unsigned GapWidth = $clog2(ReturnGap + 2);
   localparam int unsigned WaitWidth = $clog2(ReadyBound + 2);
 
-  logic           key_ready;
-  logic           slot_grant;
-  logic           accept;
-  logic           accept_epoch;
-  logic           rd_valid;
-  cay_rdata_t     rd_data;
-  cay_trie_req_t  trie_req;
-  cay_range_req_t range_req;
-  cay_side_t      side;
+  logic                                  key_ready;
+  logic                                  slot_grant;
+  logic                                  accept;
+  logic                                  accept_epoch;
+  logic                                  rd_valid;
+  logic           [FrontEndReadBits-1:0] rd_data;
+  cay_trie_req_t                         trie_req;
+  cay_range_req_t                        range_req;
+  cay_side_t                             side;
 
   cay_key_frontend u_frontend (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .test_en_i      (test_en_i),
       .key_valid_i    (key_valid_i),
       .key_ready_o    (key_ready),
       .key_i          (key_i),
@@ -45,7 +49,9 @@ module cay_frontend_props
       .credit_return_i(credit_return_i),
       .accept_o       (accept),
       .accept_epoch_o (accept_epoch),
-      .slot_bus_i     (slot_bus_i),
+      .slot_load_i    (slot_load_i),
+      .slot_ctl_i     (slot_ctl_i),
+      .slot_data_i    (slot_data_i),
       .retire_i       (retire_i),
       .rd_valid_o     (rd_valid),
       .rd_data_o      (rd_data),

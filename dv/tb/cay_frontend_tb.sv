@@ -15,6 +15,9 @@ module cay_frontend_tb;
   localparam int unsigned DenseCycles = 3000;
   localparam int unsigned ResetRounds = 6;
   localparam int unsigned TimeLimit = 20_000_000;
+  localparam int unsigned SlotDataWords = (SlotDataBits + 31) / 32;
+
+  typedef logic [SlotDataBits-1:0] slot_data_t;
 
   typedef enum {
     CmdSlot,
@@ -26,7 +29,7 @@ module cay_frontend_tb;
     cay_slot_op_e op;
     cay_table_e   table_id;
     int unsigned  index;
-    cay_rdata_t   data;
+    slot_data_t   data;
     bit           fixed_epoch;
     bit           current;
     bit           epoch;
@@ -73,31 +76,34 @@ module cay_frontend_tb;
   end
 
   // Unit connections
-  logic                            key_valid;
-  logic                            key_ready;
-  cay_key_t                        key;
-  logic                            enable;
-  logic                            epoch;
-  logic                            slot_req;
-  logic                            slot_grant;
-  logic                            credit_return;
-  logic                            accept;
-  logic                            accept_epoch;
-  cay_slot_bus_t                   slot_bus;
-  logic                            retire;
-  logic                            frontend_rd_valid;
-  cay_rdata_t                      frontend_rd_data;
-  logic                            range_rd_valid;
-  cay_rdata_t                      range_rd_data;
-  cay_trie_req_t                   trie_req;
-  cay_range_req_t                  range_req;
-  cay_side_t                       side;
-  logic           [RangeCount-1:0] src_range;
-  logic           [RangeCount-1:0] dst_range;
+  logic                                  key_valid;
+  logic                                  key_ready;
+  cay_key_t                              key;
+  logic                                  enable;
+  logic                                  epoch;
+  logic                                  slot_req;
+  logic                                  slot_grant;
+  logic                                  credit_return;
+  logic                                  accept;
+  logic                                  accept_epoch;
+  logic                                  slot_load;
+  cay_slot_ctl_t                         slot_ctl;
+  slot_data_t                            slot_data;
+  logic                                  retire;
+  logic                                  frontend_rd_valid;
+  logic           [FrontEndReadBits-1:0] frontend_rd_data;
+  logic                                  range_rd_valid;
+  logic           [   RangeReadBits-1:0] range_rd_data;
+  cay_trie_req_t                         trie_req;
+  cay_range_req_t                        range_req;
+  cay_side_t                             side;
+  logic           [      RangeCount-1:0] src_range;
+  logic           [      RangeCount-1:0] dst_range;
 
   cay_key_frontend u_frontend (
       .clk_i          (clk),
       .rst_ni         (rst_ni),
+      .test_en_i      (1'b0),
       .key_valid_i    (key_valid),
       .key_ready_o    (key_ready),
       .key_i          (key),
@@ -108,7 +114,9 @@ module cay_frontend_tb;
       .credit_return_i(credit_return),
       .accept_o       (accept),
       .accept_epoch_o (accept_epoch),
-      .slot_bus_i     (slot_bus),
+      .slot_load_i    (slot_load),
+      .slot_ctl_i     (slot_ctl),
+      .slot_data_i    (slot_data[FrontEndSlotBits-1:0]),
       .retire_i       (retire),
       .rd_valid_o     (frontend_rd_valid),
       .rd_data_o      (frontend_rd_data),
@@ -120,11 +128,14 @@ module cay_frontend_tb;
   cay_port_range u_range (
       .clk_i      (clk),
       .rst_ni     (rst_ni),
+      .test_en_i  (1'b0),
       .epoch_i    (epoch),
       .req_i      (range_req),
       .src_range_o(src_range),
       .dst_range_o(dst_range),
-      .slot_bus_i (slot_bus),
+      .slot_load_i(slot_load),
+      .slot_ctl_i (slot_ctl),
+      .slot_data_i(slot_data[RangeSlotBits-1:0]),
       .retire_i   (retire),
       .rd_valid_o (range_rd_valid),
       .rd_data_o  (range_rd_data)
@@ -145,6 +156,28 @@ module cay_frontend_tb;
   int unsigned hold_count = 0;
   bit draining = 1'b0;
   bit last_slot_req = 1'b0;
+  bit slot_req_next = 1'b0;
+  bit flip_next = 1'b0;
+
+  // Model the slot register of both units from what the engine loads
+  cay_slot_ctl_t slot_held;
+  slot_data_t slot_held_data;
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_held      <= '0;
+      slot_held_data <= '0;
+    end else begin
+      slot_held.op <= slot_ctl.op;
+      if (slot_load) begin
+        slot_held.table_id <= slot_ctl.table_id;
+        slot_held.clear    <= slot_ctl.clear;
+        slot_held.epoch    <= slot_ctl.epoch;
+        slot_held.index    <= slot_ctl.index;
+        slot_held_data     <= slot_data;
+      end
+    end
+  end
 
   // Key source state
   directed_key_t directed_keys[$];
@@ -161,10 +194,10 @@ module cay_frontend_tb;
   bit plan_ready = 1'b0;
   bit prev_slot_req = 1'b0;
   bit frontend_pending = 1'b0;
-  cay_rdata_t frontend_expect;
+  logic [ReadBits-1:0] frontend_expect;
   int unsigned frontend_deadline;
   bit range_pending = 1'b0;
-  cay_rdata_t range_expect;
+  logic [ReadBits-1:0] range_expect;
   int unsigned range_deadline;
 
   // Counters
@@ -202,12 +235,12 @@ module cay_frontend_tb;
   endfunction
 
   // Fill a wide word with random bits
-  function automatic cay_rdata_t random_wide();
-    cay_rdata_t value;
-    for (int w = 0; w < StagingWords; w++) begin
+  function automatic slot_data_t random_wide();
+    logic [32*SlotDataWords-1:0] value;
+    for (int w = 0; w < SlotDataWords; w++) begin
       value[32*w+:32] = $urandom;
     end
-    return value;
+    return slot_data_t'(value);
   endfunction
 
   function automatic logic [VrfWidth-1:0] pick_vrf();
@@ -427,9 +460,11 @@ module cay_frontend_tb;
   // Drive the inputs of one cycle
   function automatic void drive_cycle();
     engine_cmd_t cmd;
+    bit          flipped;
 
-    slot_req = 1'b0;
-    retire   = 1'b0;
+    slot_req  = 1'b0;
+    retire    = 1'b0;
+    slot_load = 1'b0;
 
     if (!rst_ni) begin
       key_valid          = 1'($urandom);
@@ -442,7 +477,10 @@ module cay_frontend_tb;
       hold_count         = 0;
       draining           = 1'b0;
       last_slot_req      = 1'b0;
-      slot_bus           = '0;
+      slot_req_next      = 1'b0;
+      flip_next          = 1'b0;
+      slot_ctl           = '0;
+      slot_data          = '0;
       return;
     end
 
@@ -467,25 +505,37 @@ module cay_frontend_tb;
     credit_return = (sink.size() > 0) && (sink[0].due <= cycle) &&
         ($urandom_range(0, 99) >= stall_rate);
 
-    // Release the slot bus after its hold
+    // Raise the request and flip that the engine registered last cycle
+    slot_req = slot_req_next;
+    slot_req_next = 1'b0;
+    flipped = flip_next;
+    if (flip_next) begin
+      epoch     = !epoch;
+      draining  = 1'b1;
+      flip_next = 1'b0;
+    end
+
+    // Retire once the old epoch has drained
+    if (draining && !flipped && (in_flight[!epoch] == 0)) begin
+      retire   = 1'b1;
+      draining = 1'b0;
+    end
+
+    // Plan the slot register of the next cycle, as the engine does
     if (hold_count > 0) begin
       hold_count--;
       if (hold_count == 0) begin
-        slot_bus          = '0;
-        slot_bus.table_id = cay_table_e'($urandom_range(0, 31));
-        slot_bus.epoch    = 1'($urandom);
-        slot_bus.index    = CmdIndexWidth'($urandom);
-        slot_bus.data     = random_wide();
+        slot_load         = 1'b1;
+        slot_ctl          = '0;
+        slot_ctl.table_id = cay_table_e'($urandom_range(0, 31));
+        slot_ctl.epoch    = 1'($urandom);
+        slot_ctl.index    = CmdIndexWidth'($urandom);
+        slot_data         = random_wide();
       end
     end
 
-    // Step the engine
-    if (draining) begin
-      if (in_flight[!epoch] == 0) begin
-        retire   = 1'b1;
-        draining = 1'b0;
-      end
-    end else if ((hold_count == 0) && !last_slot_req) begin
+    // Pop the next command
+    if (!draining && (hold_count == 0) && !last_slot_req) begin
       if ((engine_cmds.size() == 0) && ($urandom_range(0, 999) < slot_rate)) begin
         engine_cmds.push_back(random_slot_cmd());
       end
@@ -496,26 +546,33 @@ module cay_frontend_tb;
       if (engine_cmds.size() > 0) begin
         cmd = engine_cmds.pop_front();
         if (cmd.kind == CmdFlip) begin
-          epoch    = !epoch;
-          draining = 1'b1;
+          flip_next = 1'b1;
         end else begin
-          slot_req          = 1'b1;
-          slot_bus          = '0;
-          slot_bus.op       = cmd.op;
-          slot_bus.table_id = cmd.table_id;
-          slot_bus.clear    = 1'($urandom);
-          slot_bus.epoch    = cmd.fixed_epoch ? cmd.epoch : (cmd.current ? epoch : !epoch);
-          slot_bus.index    = CmdIndexWidth'(cmd.index);
-          slot_bus.data     = cmd.data;
+          slot_req_next     = 1'b1;
+          slot_load         = 1'b1;
+          slot_ctl.op       = cmd.op;
+          slot_ctl.table_id = cmd.table_id;
+          slot_ctl.clear    = 1'($urandom);
+          slot_ctl.epoch    = cmd.fixed_epoch ? cmd.epoch : (cmd.current ? epoch : !epoch);
+          slot_ctl.index    = CmdIndexWidth'(cmd.index);
+          slot_data         = cmd.data;
           hold_count        = SlotHoldCycles + 1;
         end
       end else if (dense_slots && ($urandom_range(0, 99) < 30)) begin
         // Closely spaced idle markers stress admission without touching a table
-        slot_req    = 1'b1;
-        slot_bus.op = SlotIdle;
+        slot_req_next = 1'b1;
       end
     end
-    last_slot_req = slot_req;
+    last_slot_req = slot_req_next;
+
+    // Offer junk on the held fields while no load is asked for
+    if (!slot_load) begin
+      slot_ctl.table_id = cay_table_e'($urandom_range(0, 31));
+      slot_ctl.clear    = 1'($urandom);
+      slot_ctl.epoch    = 1'($urandom);
+      slot_ctl.index    = CmdIndexWidth'($urandom);
+      slot_data         = random_wide();
+    end
   endfunction
 
   // Check that a pipeline word matches the model
@@ -539,27 +596,27 @@ module cay_frontend_tb;
     if (e.valid) begin
       e.bank_mask = model_lookup(e.epoch, e.key.vrf, e.key.next_hdr);
     end
-    if (!e.slot || (slot_bus.op == SlotIdle)) begin
+    if (!e.slot || (slot_held.op == SlotIdle)) begin
       return;
     end
-    if (slot_bus.table_id == TableClass) begin
-      if (slot_bus.op == SlotWrite) begin
-        model_class[slot_bus.epoch][int'(slot_bus.index)] = slot_bus.data[ClassEntryBits-1:0];
+    if (slot_held.table_id == TableClass) begin
+      if (slot_held.op == SlotWrite) begin
+        model_class[slot_held.epoch][int'(slot_held.index)] = slot_held_data[ClassEntryBits-1:0];
         total_writes++;
       end else begin
         if (frontend_pending) fail("class read issued while a read is pending");
         frontend_pending  = 1'b1;
-        frontend_expect   = cay_rdata_t'(model_class[slot_bus.epoch][int'(slot_bus.index)]);
+        frontend_expect   = ReadBits'(model_class[slot_held.epoch][int'(slot_held.index)]);
         frontend_deadline = cycle + ReadDeadline;
       end
-    end else if (slot_bus.table_id == TableDefaultMask) begin
-      if (slot_bus.op == SlotWrite) begin
-        model_default[slot_bus.epoch] = slot_bus.data[BankCount-1:0];
+    end else if (slot_held.table_id == TableDefaultMask) begin
+      if (slot_held.op == SlotWrite) begin
+        model_default[slot_held.epoch] = slot_held_data[BankCount-1:0];
         total_writes++;
       end else begin
         if (frontend_pending) fail("mask read issued while a read is pending");
         frontend_pending  = 1'b1;
-        frontend_expect   = cay_rdata_t'(model_default[slot_bus.epoch]);
+        frontend_expect   = ReadBits'(model_default[slot_held.epoch]);
         frontend_deadline = cycle + ReadDeadline;
       end
     end
@@ -572,28 +629,28 @@ module cay_frontend_tb;
       e.src_range = model_ranges(1'b0, e.epoch, e.key.src_port);
       e.dst_range = model_ranges(1'b1, e.epoch, e.key.dst_port);
     end
-    if (!e.slot || (slot_bus.op == SlotIdle)) begin
+    if (!e.slot || (slot_held.op == SlotIdle)) begin
       return;
     end
-    if (!(slot_bus.table_id inside {TableSrcRange, TableDstRange})) begin
+    if (!(slot_held.table_id inside {TableSrcRange, TableDstRange})) begin
       return;
     end
-    field = slot_bus.table_id == TableDstRange;
-    if (slot_bus.op == SlotWrite) begin
-      model_range[field][slot_bus.epoch][int'(slot_bus.index)] = slot_bus.data[31:0];
+    field = slot_held.table_id == TableDstRange;
+    if (slot_held.op == SlotWrite) begin
+      model_range[field][slot_held.epoch][int'(slot_held.index)] = slot_held_data[31:0];
       total_writes++;
     end else begin
       if (range_pending) fail("range read issued while a read is pending");
       range_pending  = 1'b1;
-      range_expect   = cay_rdata_t'(model_range[field][slot_bus.epoch][int'(slot_bus.index)]);
+      range_expect   = ReadBits'(model_range[field][slot_held.epoch][int'(slot_held.index)]);
       range_deadline = cycle + ReadDeadline;
     end
   endfunction
 
   // Check read returns against the expected image
-  function automatic void check_return(string unit_name, logic rd_valid, cay_rdata_t rd_data,
-                                       ref bit pending, input cay_rdata_t expected,
-                                       input int unsigned deadline);
+  function automatic void check_return(
+      string unit_name, logic rd_valid, logic [ReadBits-1:0] rd_data, ref bit pending,
+      input logic [ReadBits-1:0] expected, input int unsigned deadline);
     if (rd_valid) begin
       if (!pending) begin
         fail($sformatf("%s read return without a read", unit_name));
@@ -751,9 +808,9 @@ module cay_frontend_tb;
     end
 
     // Check read returns
-    check_return("front end", frontend_rd_valid, frontend_rd_data, frontend_pending,
+    check_return("front end", frontend_rd_valid, ReadBits'(frontend_rd_data), frontend_pending,
                  frontend_expect, frontend_deadline);
-    check_return("range", range_rd_valid, range_rd_data, range_pending, range_expect,
+    check_return("range", range_rd_valid, ReadBits'(range_rd_data), range_pending, range_expect,
                  range_deadline);
 
     // Track credits and the result sink
@@ -802,7 +859,7 @@ module cay_frontend_tb;
   task automatic wait_engine();
     do begin
       @(posedge clk);
-    end while ((engine_cmds.size() > 0) || (hold_count > 0) || draining);
+    end while ((engine_cmds.size() > 0) || (hold_count > 0) || draining || flip_next);
   endtask
 
   task automatic wait_keys();
@@ -838,7 +895,7 @@ module cay_frontend_tb;
   endtask
 
   function automatic void push_slot(cay_slot_op_e op, cay_table_e table_id, int unsigned index,
-                                    cay_rdata_t data, bit fixed_epoch, bit copy);
+                                    slot_data_t data, bit fixed_epoch, bit copy);
     engine_cmd_t cmd;
     cmd.kind        = CmdSlot;
     cmd.op          = op;
@@ -861,7 +918,7 @@ module cay_frontend_tb;
   function automatic void write_class(int unsigned index, logic valid, logic [9:0] vrf_value,
                                       logic [9:0] vrf_care, logic [7:0] nh_value,
                                       logic [7:0] nh_care, logic [15:0] mask);
-    cay_rdata_t data;
+    slot_data_t data;
     cay_class_entry_t e;
     e.valid = valid;
     e.bank_mask = mask;
@@ -875,7 +932,7 @@ module cay_frontend_tb;
   endfunction
 
   function automatic void write_default(logic [15:0] mask);
-    cay_rdata_t data;
+    slot_data_t data;
     data = random_wide();
     data[BankCount-1:0] = mask;
     push_slot(SlotWrite, TableDefaultMask, 0, data, 1'b0, 1'b0);
@@ -883,7 +940,7 @@ module cay_frontend_tb;
 
   function automatic void write_range(bit dst, int unsigned index, logic [15:0] lo,
                                       logic [15:0] hi);
-    cay_rdata_t data;
+    slot_data_t data;
     data = random_wide();
     data[31:0] = {hi, lo};
     push_slot(SlotWrite, dst ? TableDstRange : TableSrcRange, index, data, 1'b0, 1'b0);
@@ -1070,7 +1127,9 @@ module cay_frontend_tb;
     enable        = 1'b0;
     epoch         = 1'b0;
     slot_req      = 1'b0;
-    slot_bus      = '0;
+    slot_load     = 1'b0;
+    slot_ctl      = '0;
+    slot_data     = '0;
     credit_return = 1'b0;
     retire        = 1'b0;
     model_reset();
@@ -1207,7 +1266,7 @@ module cay_frontend_tb;
       directed_keys.delete();
       apply_reset($urandom_range(2, 5), (i % 2 == 0) ? 0 : $urandom_range(1, 6));
       if (i % 3 == 0) begin
-        // Request a slot in the first cycle after reset
+        // Load a slot in the first cycle after reset
         push_slot(SlotRead, TableDefaultMask, 0, random_wide(), 1'b1, 1'b1);
       end
       if (i == ResetRounds - 1) begin
