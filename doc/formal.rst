@@ -58,7 +58,7 @@ assertions still run in every simulation.
      - ``cay_update_engine``
      - smtbmc yices, k-induction
      - Unbounded (induction at k = 4)
-     - As ``cay_engine_epoch``, slot bus copy of 1,040 data bits
+     - As ``cay_engine_epoch``, one slot register of 1,040 data bits
    * - ``cay_window``
      - ``cay_reg_window``
      - abc pdr
@@ -139,15 +139,17 @@ return only keys that are in flight, in key order, and each within 8 cycles of
 its accept (``ReturnBound``). The engine's own in-flight counters are not read.
 The wrapper keeps its own per epoch.
 
-The engine holds one copy of the slot bus per group of tables, each on a
-clock gated by ``cay_clock_gate``. The proofs run on one global clock, so the
-two engine proofs hold ``clk_i`` low, which keeps every gate latch open, and
-``formalff -declockgate`` turns each gated register into one that loads with
-its gate enable. The copies are identical registers, and the script lets
-``opt_merge`` fold them together before the proof. The properties read the
-destination trie's near copy, the widest one. That every copy holds the same
-value is checked by the engine's own assertions (``CopyControlAgrees_A``,
-``CopyDataAgrees_A``) in every simulation.
+The engine drives the slot control, the staging data and a load enable once,
+and each group of tables holds the slot in its own ``cay_slot_reg``. The
+wrapper places one such register (``u_slot``) on the engine's outputs, as a
+unit does, with the 1,040 data bits of the widest group, and the slot
+properties read it. Its held fields sit behind ``cay_clock_gate``. The proofs
+run on one global clock, so the two engine proofs hold ``clk_i`` low, which
+keeps the gate latch open, and ``formalff -declockgate`` turns the gated
+register into one that loads with its gate enable. That every unit's register
+holds the same value as the destination trie's near register is checked by the
+top-level assertions (``SlotDstFarAgrees_A`` and the others) in every
+top-level simulation.
 
 The epoch properties are proved by ``cay_engine_epoch``.
 
@@ -186,12 +188,13 @@ assumes the drain bound that ``cay_engine_epoch`` proves.
    * - ``NoRequestWhileHeld_P``
      - No slot request from the request cycle until 44 cycles after its grant
    * - ``RequestCarriesOp_P``
-     - Every request drives a WRITE or READ on the slot bus
+     - Every request finds a WRITE or READ in the slot register
    * - ``BusStableWhileHeld_P``
-     - The whole slot bus, data included, keeps its request-cycle value until
-       44 cycles after the grant
+     - The whole slot register, data included, keeps its request-cycle value
+       until 44 cycles after the grant
    * - ``BusEpochNext_P``
-     - The slot bus epoch is the next epoch while the slot is held
+     - The epoch in the slot register is the next epoch while the slot is
+       held
    * - ``FlipWaitsForSlot_P``
      - No FLIP is taken while a slot is held
    * - ``FlipStartsInTime_P``

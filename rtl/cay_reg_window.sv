@@ -41,18 +41,20 @@ module cay_reg_window
     output logic           flush_o,
 
     // Engine and pipeline state
-    input logic                          epoch_i,
-    input logic                          engine_busy_i,
-    input logic                          drain_pending_i,
-    input logic                          init_done_i,
-    input cay_rdata_t                    readback_i,
-    input logic                          readback_set_i,
-    input logic                          err_invalid_i,
-    input logic                          err_range_i,
-    input logic                          err_discarded_i,
-    input logic                          epoch_fault_i,
-    input logic                          lookup_i,
-    input logic       [BankIndexWidth:0] lookup_banks_i,
+    input logic                    epoch_i,
+    input logic                    engine_busy_i,
+    input logic                    drain_pending_i,
+    input logic                    init_done_i,
+    input logic                    err_invalid_i,
+    input logic                    err_range_i,
+    input logic                    err_discarded_i,
+    input logic                    epoch_fault_i,
+    input logic                    lookup_i,
+    input logic [BankIndexWidth:0] lookup_banks_i,
+
+    // Read-back returns of the units
+    input logic                rd_valid_i,
+    input logic [ReadBits-1:0] rd_data_i,
 
     output logic irq_o
 );
@@ -103,6 +105,8 @@ module cay_reg_window
   logic           [    StatusWidth-1:0]       irq_enable_d;
   logic                                       irq_q;
   logic                                       readback_valid_q;
+  logic                                       readback_set_q;
+  logic           [       ReadBits-1:0]       readback_q;
   logic           [               31:0]       lookups_q;
   logic           [               31:0]       banks_q;
 
@@ -270,13 +274,26 @@ module cay_reg_window
   assign halt_o = |(status_q & CommandErrorMask);
   assign irq_o  = irq_q;
 
+  // Capture read-back data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      readback_q     <= '0;
+      readback_set_q <= 1'b0;
+    end else begin
+      readback_set_q <= rd_valid_i;
+      if (rd_valid_i) begin
+        readback_q <= rd_data_i;
+      end
+    end
+  end
+
   // Track read-back valid, a READ push wins over the set
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       readback_valid_q <= 1'b0;
     end else if (read_pushed) begin
       readback_valid_q <= 1'b0;
-    end else if (readback_set_i) begin
+    end else if (readback_set_q) begin
       readback_valid_q <= 1'b1;
     end
   end
@@ -299,7 +316,7 @@ module cay_reg_window
   logic [31:0] engine_word;
   logic        read_readback;
 
-  assign readback_words = readback_i;
+  assign readback_words = StagingBits'(readback_q);
   assign build_word = {29'd0, CountersEn, PortRangeEn, SrcTrieEn};
   assign engine_word = {
     27'd0, readback_valid_q, open_q, drain_pending_i, !fifo_empty || engine_busy_i, epoch_i
@@ -380,8 +397,13 @@ module cay_reg_window
   `CAY_ASSERT(FlushNotWithPush_A, !(flush_o && fifo_push))
   `CAY_ASSERT(HaltFollowsStatus_A, halt_o == |status_q[StatusWidth-2:0])
 
+  // Check the read-back capture
+  `CAY_ASSERT_KNOWN(ReadbackReturnKnown_A, rd_valid_i)
+  `CAY_ASSERT(ReadbackCaptured_A, rd_valid_i |=> readback_q == $past(rd_data_i))
+  `CAY_ASSERT(ReadbackValidSet_A, readback_set_q && !read_pushed |=> readback_valid_q)
+
   `CAY_COVER(DropWhenFull_C, push_dropped)
-  `CAY_COVER(ReadPushMeetsSet_C, read_pushed && readback_set_i)
+  `CAY_COVER(ReadPushMeetsSet_C, read_pushed && readback_set_q)
   `CAY_COVER(SetMeetsClear_C, write_fire && write_status && |(status_set & status_clear))
 
 endmodule

@@ -23,9 +23,11 @@ module cay_update_engine
     input  logic           flush_i,
 
     // Update slots
-    output logic                           slot_req_o,
-    input  logic                           slot_grant_i,
-    output cay_slot_bus_t [SlotCopies-1:0] slot_bus_o,
+    output logic                             slot_req_o,
+    input  logic                             slot_grant_i,
+    output logic                             slot_load_o,
+    output cay_slot_ctl_t                    slot_ctl_o,
+    output logic          [SlotDataBits-1:0] slot_data_o,
 
     // Epoch and drain
     output logic epoch_o,
@@ -35,11 +37,8 @@ module cay_update_engine
     input  logic result_fire_i,
     input  logic result_epoch_i,
 
-    // Read-back
-    input  logic       rd_valid_i,
-    input  cay_rdata_t rd_data_i,
-    output cay_rdata_t readback_o,
-    output logic       readback_set_o,
+    // Read-back return
+    input logic rd_valid_i,
 
     // Status
     output logic err_invalid_o,
@@ -55,7 +54,6 @@ module cay_update_engine
   localparam int unsigned TrieWordBits = StageAddrWidth;
   localparam int unsigned TrieStageLsb = TrieWordBits;
   localparam int unsigned TrieStageMsb = TrieStageLsb + StageIndexWidth - 1;
-  localparam int unsigned ControlBits = $bits(cay_slot_bus_t) - StagingBits;
 
   typedef logic [InFlightWidth-1:0] in_flight_t;
 
@@ -71,8 +69,6 @@ module cay_update_engine
   logic                                   retire_q;
   in_flight_t   [              1:0]       in_flight_q;
   logic                                   read_pending_q;
-  cay_rdata_t                             readback_q;
-  logic                                   readback_set_q;
   logic                                   err_invalid_q;
   logic                                   err_range_q;
   logic                                   err_discarded_q;
@@ -96,9 +92,9 @@ module cay_update_engine
   assign is_read    = (command.opcode == OpRead);
   assign is_flip    = (command.opcode == OpFlip);
 
-  // Ignore reserved command bits
+  // Ignore reserved command bits. The engine has no clock gate for test_en_i to open.
   logic unused_reserved;
-  assign unused_reserved = ^command.reserved;
+  assign unused_reserved = ^{command.reserved, test_en_i};
 
   // Check the table against the build
   always_comb begin
@@ -181,8 +177,8 @@ module cay_update_engine
   assign start_read = pop_command && command_ok && is_read;
   assign start_flip = pop_command && command_ok && is_flip;
 
-  // Open the slot bus gates on every command popped while the bus is idle, so that the command
-  // checks stay off the gate enables. The op field stays idle unless a slot starts.
+  // Load the slot registers on every command popped while no slot is held, so that the command
+  // checks stay off their gate enables. The op field stays idle unless a slot starts.
   assign load_bus = pop && (cmd_i.kind == EntryCommand) && !slot_held;
   assign release_slot = granted_q && (hold_count_q == HoldLast);
 
@@ -230,83 +226,21 @@ module cay_update_engine
     end
   end
 
-  // Drive one copy of the slot bus per group of tables. Each copy sits behind its own clock
-  // gate, opened only by load_bus, instead of a hold mux, so that load_bus drives seven gates
-  // and every bus bit drives only the tables of its group.
-  cay_slot_bus_t widest_copy;
-
-  // The last staging word is wider than the tail of the widest table image
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Drive the slot registers of the table groups
   logic [StagingBits-1:0] staging_bits;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign staging_bits = staging_q;
-  assign widest_copy  = slot_bus_o[SlotCopyDstNear];
+  assign staging_bits        = staging_q;
+  assign slot_load_o         = load_bus;
+  assign slot_ctl_o.op       = op_d;
+  assign slot_ctl_o.table_id = table_code;
+  assign slot_ctl_o.clear    = command.clear;
+  assign slot_ctl_o.epoch    = !epoch_q;
+  assign slot_ctl_o.index    = index;
+  assign slot_data_o         = staging_bits[SlotDataBits-1:0];
 
-  for (genvar c = 0; c < SlotCopies; c++) begin : gen_copy
-    localparam cay_slot_copy_e Copy = cay_slot_copy_e'(c);
-    localparam int unsigned DataBits = slot_copy_bits(Copy);
-    localparam bit Used = (SrcTrieEn || !(Copy inside {SlotCopySrcNear, SlotCopySrcFar}))
-                        && (PortRangeEn || (Copy != SlotCopyRange));
-
-    if (Used) begin : gen_used
-      logic                             bus_clk;
-      cay_slot_op_e                     op_copy_q;
-      cay_table_e                       table_q;
-      logic                             clear_q;
-      logic                             epoch_copy_q;
-      logic         [CmdIndexWidth-1:0] index_q;
-      logic         [     DataBits-1:0] data_q;
-
-      cay_clock_gate u_gate (
-          .clk_i    (clk_i),
-          .en_i     (load_bus),
-          .test_en_i(test_en_i),
-          .clk_o    (bus_clk)
-      );
-
-      // Keep every copy, or synthesis merges the identical registers back into one
-      (* keep *)
-      always_ff @(posedge bus_clk or negedge rst_ni) begin
-        if (!rst_ni) begin
-          table_q      <= TableClass;
-          clear_q      <= 1'b0;
-          epoch_copy_q <= 1'b0;
-          index_q      <= '0;
-          data_q       <= '0;
-        end else begin
-          table_q      <= table_code;
-          clear_q      <= command.clear;
-          epoch_copy_q <= !epoch_q;
-          index_q      <= index;
-          data_q       <= staging_bits[DataBits-1:0];
-        end
-      end
-
-      (* keep *)
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          op_copy_q <= SlotIdle;
-        end else begin
-          op_copy_q <= op_d;
-        end
-      end
-
-      assign slot_bus_o[c].op       = op_copy_q;
-      assign slot_bus_o[c].table_id = table_q;
-      assign slot_bus_o[c].clear    = clear_q;
-      assign slot_bus_o[c].epoch    = epoch_copy_q;
-      assign slot_bus_o[c].index    = index_q;
-      assign slot_bus_o[c].data     = StagingBits'(data_q);
-
-      // Check that every copy holds the widest one's bus
-      `CAY_ASSERT(CopyControlAgrees_A,
-                  slot_bus_o[c][StagingBits+:ControlBits] == widest_copy[StagingBits+:ControlBits])
-      `CAY_ASSERT(CopyDataAgrees_A, data_q == widest_copy.data[DataBits-1:0])
-    end else begin : gen_unused
-      assign slot_bus_o[c] = '0;
-    end
-  end
+  // Ignore the tail of the last staging word, which no table image reaches
+  logic unused_staging_tail;
+  assign unused_staging_tail = ^staging_bits[StagingBits-1:SlotDataBits];
 
   // Count keys in flight per epoch
   for (genvar e = 0; e < 2; e++) begin : gen_in_flight
@@ -346,22 +280,14 @@ module cay_update_engine
     end
   end
 
-  // Capture read-back data
+  // Wait for the read-back return
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_pending_q <= 1'b0;
-      readback_q     <= '0;
-      readback_set_q <= 1'b0;
-    end else begin
-      readback_set_q <= rd_valid_i;
-      if (start_read) begin
-        read_pending_q <= 1'b1;
-      end else if (rd_valid_i) begin
-        read_pending_q <= 1'b0;
-      end
-      if (rd_valid_i) begin
-        readback_q <= rd_data_i;
-      end
+    end else if (start_read) begin
+      read_pending_q <= 1'b1;
+    end else if (rd_valid_i) begin
+      read_pending_q <= 1'b0;
     end
   end
 
@@ -382,8 +308,6 @@ module cay_update_engine
   assign slot_req_o      = slot_req_q;
   assign epoch_o         = epoch_q;
   assign retire_o        = retire_q;
-  assign readback_o      = readback_q;
-  assign readback_set_o  = readback_set_q;
   assign err_invalid_o   = err_invalid_q;
   assign err_range_o     = err_range_q;
   assign err_discarded_o = err_discarded_q;
@@ -404,16 +328,15 @@ module cay_update_engine
   `CAY_ASSERT(RequestPulse_A, slot_req_o |=> !slot_req_o)
   `CAY_ASSERT(GrantFollowsRequest_A, slot_req_o |=> slot_grant_i)
   `CAY_ASSERT(GrantOnlyAfterRequest_A, slot_grant_i |-> $past(slot_req_o))
-  `CAY_ASSERT(BusStableWhileHeld_A, slot_held |=> !slot_held || $stable(slot_bus_o))
+  `CAY_ASSERT(NoLoadWhileHeld_A, slot_held |-> !slot_load_o)
+  `CAY_ASSERT(StartWithLoad_A, !slot_held && (slot_ctl_o.op != SlotIdle) |-> slot_load_o)
   `CAY_ASSERT(HoldLength_A, slot_grant_i |-> slot_held [* SlotHoldCycles] ##1 !slot_held)
   `CAY_ASSERT(RequestsSpaced_A, slot_req_o |=> !slot_req_o [* SlotHoldCycles + 1])
   `CAY_ASSERT(RequestCarriesOp_A, slot_req_o |-> (op_q == SlotWrite) || (op_q == SlotRead))
-  `CAY_ASSERT(BusEpochNext_A, slot_held |-> slot_bus_o[SlotCopyDstNear].epoch == !epoch_q)
-  `CAY_ASSERT(BusOpAgrees_A, widest_copy.op == op_q)
-  `CAY_ASSERT(BusLoadedAtStart_A, !load_bus |=> $stable(slot_bus_o[SlotCopyDstNear].data))
-  `CAY_ASSERT_INIT(DstNearWidest_A, slot_copy_bits(SlotCopyDstNear) == max_bits(
-                   max_bits(slot_copy_bits(SlotCopyFrontEnd), slot_copy_bits(SlotCopyRange)),
-                   max_bits(slot_copy_bits(SlotCopyMatch), slot_copy_bits(SlotCopySrcNear))))
+  `CAY_ASSERT(EpochNext_A, slot_load_o |-> slot_ctl_o.epoch == !epoch_q)
+  `CAY_ASSERT(EpochHeld_A, slot_held |-> $stable(epoch_q))
+  `CAY_ASSERT(OpAgrees_A, $past(rst_ni) |-> op_q == $past(slot_ctl_o.op))
+  `CAY_ASSERT_INIT(StagingHoldsSlot_A, SlotDataBits < StagingBits)
 
   // Check flip, drain and retire
   `CAY_ASSERT(FlipWhenIdle_A, start_flip |-> !slot_held && !drain_q)
@@ -425,7 +348,7 @@ module cay_update_engine
 
   // Check read-back returns
   `CAY_ASSERT(ReadReturnExpected_A, rd_valid_i |-> read_pending_q)
-  `CAY_ASSERT_KNOWN(ControlKnown_A, {slot_req_o, epoch_o, retire_o, busy_o, readback_set_o,
+  `CAY_ASSERT_KNOWN(ControlKnown_A, {slot_req_o, slot_load_o, epoch_o, retire_o, busy_o,
                                      err_invalid_o, err_range_o, err_discarded_o})
 
   `CAY_COVER(FlipBehindSlot_C, pop_command && is_flip && $past(slot_held))

@@ -5,16 +5,15 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -I . --top cay_engine_props -G TrieWords=4 -G TrieResults=8 -G SlotChecks=0 cay_acl_pkg.sv cay_clock_gate.sv cay_update_engine.sv cay_engine_props.sv
+read_slang -D FORMAL -D SYNTHESIS -I . --top cay_engine_props -G TrieWords=4 -G TrieResults=8 -G SlotChecks=0 cay_acl_pkg.sv cay_clock_gate.sv cay_slot_reg.sv cay_update_engine.sv cay_engine_props.sv
 prep -top cay_engine_props
 flatten
 formalff -declockgate
-setattr -unset keep c:*gen_copy*
-opt_merge
 
 [files]
 ../../rtl/cay_assert.svh
 ../../rtl/cay_acl_pkg.sv
 ../../rtl/cay_clock_gate.sv
+../../rtl/cay_slot_reg.sv
 ../../rtl/cay_update_engine.sv
 cay_engine_props.sv

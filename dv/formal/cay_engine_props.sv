@@ -20,8 +20,7 @@ module cay_engine_props
     input logic           accept_i,
     input logic           result_fire_i,
     input logic           result_epoch_i,
-    input logic           rd_valid_i,
-    input cay_rdata_t     rd_data_i
+    input logic           rd_valid_i
 );
 
   localparam int unsigned InFlightWidth = $clog2(ReturnBound + 1) + 1;
@@ -29,23 +28,24 @@ module cay_engine_props
   localparam int unsigned DrainWidth = $clog2(DrainBound + 2);
   localparam int unsigned FlipWaitWidth = $clog2(FlipWaitBound + 2);
 
-  logic                           cmd_ready;
-  logic                           slot_req;
-  logic                           slot_grant;
-  cay_slot_bus_t [SlotCopies-1:0] slot_copies;
-  cay_slot_bus_t                  slot_bus;
-  logic                           epoch;
-  logic                           retire;
-  cay_rdata_t                     readback;
-  logic                           readback_set;
-  logic                           err_invalid;
-  logic                           err_range;
-  logic                           err_discarded;
-  logic                           busy;
-  logic                           drain_pending;
+  logic                             cmd_ready;
+  logic                             slot_req;
+  logic                             slot_grant;
+  logic                             slot_load;
+  cay_slot_ctl_t                    slot_ctl;
+  logic          [SlotDataBits-1:0] slot_data;
+  cay_slot_ctl_t                    slot_q;
+  logic          [SlotDataBits-1:0] slot_data_q;
+  logic                             epoch;
+  logic                             retire;
+  logic                             err_invalid;
+  logic                             err_range;
+  logic                             err_discarded;
+  logic                             busy;
+  logic                             drain_pending;
 
   // Grant every slot in the cycle after its request, as the front end does
-  logic                           request_q;
+  logic                             request_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -71,7 +71,9 @@ module cay_engine_props
       .flush_i        (flush_i),
       .slot_req_o     (slot_req),
       .slot_grant_i   (slot_grant),
-      .slot_bus_o     (slot_copies),
+      .slot_load_o    (slot_load),
+      .slot_ctl_o     (slot_ctl),
+      .slot_data_o    (slot_data),
       .epoch_o        (epoch),
       .retire_o       (retire),
       .accept_i       (accept_i),
@@ -79,9 +81,6 @@ module cay_engine_props
       .result_fire_i  (result_fire_i),
       .result_epoch_i (result_epoch_i),
       .rd_valid_i     (rd_valid_i),
-      .rd_data_i      (rd_data_i),
-      .readback_o     (readback),
-      .readback_set_o (readback_set),
       .err_invalid_o  (err_invalid),
       .err_range_o    (err_range),
       .err_discarded_o(err_discarded),
@@ -89,7 +88,19 @@ module cay_engine_props
       .drain_pending_o(drain_pending)
   );
 
-  assign slot_bus = slot_copies[SlotCopyDstNear];
+  // Hold the slot in one slot register, as a table group does
+  cay_slot_reg #(
+      .DataBits(SlotDataBits)
+  ) u_slot (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(1'b0),
+      .load_i   (slot_load),
+      .ctl_i    (slot_ctl),
+      .data_i   (slot_data),
+      .ctl_o    (slot_q),
+      .data_o   (slot_data_q)
+  );
 
   // Decode a FLIP taken with no error pending
   cay_cmd_reg_t command;
@@ -214,7 +225,7 @@ module cay_engine_props
 
 `ifdef FORMAL
 
-  // Hold clk_i low, so that the engine's clock gate latches pass their enables in the same
+  // Hold clk_i low, so that the slot register's clock gate latch passes its enable in the same
   // step. The proofs use one global clock, and formalff -declockgate turns each gated register
   // into one with that enable.
   always_comb begin
@@ -232,10 +243,11 @@ module cay_engine_props
     if (first_q) assume (!rst_ni);
   end
 
-  // Remember the last cycle and the bus seen at the request
-  logic          flip_taken_q;
-  logic          drain_pending_q;
-  cay_slot_bus_t held_bus_q;
+  // Remember the last cycle and the slot seen at the request
+  logic                             flip_taken_q;
+  logic                             drain_pending_q;
+  cay_slot_ctl_t                    held_ctl_q;
+  logic          [SlotDataBits-1:0] held_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -249,7 +261,8 @@ module cay_engine_props
 
   always_ff @(posedge clk_i) begin
     if (slot_req) begin
-      held_bus_q <= slot_bus;
+      held_ctl_q  <= slot_q;
+      held_data_q <= slot_data_q;
     end
   end
 
@@ -298,28 +311,29 @@ module cay_engine_props
     assert property (@(posedge clk_i) disable iff (!rst_ni) !slot_req || !held);
     RequestCarriesOp_P :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !slot_req || (slot_bus.op inside {SlotWrite, SlotRead}));
+        !slot_req || (slot_q.op inside {SlotWrite, SlotRead}));
     BusStableWhileHeld_P :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !held || (slot_bus == held_bus_q));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !held || ((slot_q == held_ctl_q) && (slot_data_q == held_data_q)));
     BusEpochNext_P :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(held || slot_req) || (slot_bus.epoch == !epoch));
+        !(held || slot_req) || (slot_q.epoch == !epoch));
     FlipStartsInTime_P :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         flip_wait_q <= FlipWaitWidth'(FlipWaitBound));
 
-    // Tie the hold timer, the wait counter and the bus copies to the engine state, for
+    // Tie the hold timer, the wait counter and the slot register to the engine state, for
     // induction
     CopyOpAgrees_P :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_bus.op == u_engine.op_q);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_q.op == u_engine.op_q);
     HoldActive_P :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !held || (slot_bus.op != SlotIdle));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !held || (slot_q.op != SlotIdle));
     HoldRange_P :
     assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q <= HoldWidth'(SlotHoldCycles));
     HoldIdle_P :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         held || u_engine.granted_q || slot_req
-        || (slot_bus.op == SlotIdle));
+        || (slot_q.op == SlotIdle));
     HoldGrant_P :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (hold_q != HoldWidth'(1)) || (!u_engine.granted_q && slot_grant));
@@ -333,13 +347,13 @@ module cay_engine_props
     RequestFresh_P :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !slot_req || (!held && !u_engine.granted_q
-        && (slot_bus.op != SlotIdle)));
+        && (slot_q.op != SlotIdle)));
     SlotOrDrain_P :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !((slot_bus.op != SlotIdle) && drain_pending));
+        !((slot_q.op != SlotIdle) && drain_pending));
     WaitInSlot_P :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (slot_bus.op == SlotIdle) || (32'(flip_wait_q) <= 32'(hold_q)));
+        (slot_q.op == SlotIdle) || (32'(flip_wait_q) <= 32'(hold_q)));
     WaitInDrain_P :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !drain_pending || (32'(flip_wait_q) <= 32'(drain_cycles_q)));
@@ -380,14 +394,14 @@ module cay_engine_props
       slot_req |=> (!slot_req) [* SlotHoldCycles]);
   RequestCarriesOp_P :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_req |-> slot_bus.op inside {SlotWrite, SlotRead});
+      slot_req |-> slot_q.op inside {SlotWrite, SlotRead});
   BusStableWhileHeld_P :
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_req |=> $stable(
-      slot_bus
+      {slot_q, slot_data_q}
   ) [* SlotHoldCycles]);
   BusEpochNext_P :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (held || slot_req) |-> slot_bus.epoch == !epoch);
+      (held || slot_req) |-> slot_q.epoch == !epoch);
   DrainInTime_P :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       drain_pending [* DrainBound] |=> !drain_pending);

@@ -45,26 +45,31 @@ module cay_formal_sim_tb;
   );
 
   // Front end stimulus
-  logic          key_valid;
-  cay_key_t      key;
-  logic          frontend_enable;
-  logic          frontend_epoch;
-  logic          slot_req;
-  logic          credit_return;
-  cay_slot_bus_t frontend_slot_bus;
+  logic                                 key_valid;
+  cay_key_t                             key;
+  logic                                 frontend_enable;
+  logic                                 frontend_epoch;
+  logic                                 slot_req;
+  logic                                 credit_return;
+  logic                                 frontend_slot_load;
+  cay_slot_ctl_t                        frontend_slot_ctl;
+  logic          [FrontEndSlotBits-1:0] frontend_slot_data;
 
   cay_frontend_props #(
       .ReturnGap(ReturnGap)
   ) u_frontend_props (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .test_en_i      (1'b0),
       .key_valid_i    (key_valid),
       .key_i          (key),
       .enable_i       (frontend_enable),
       .epoch_i        (frontend_epoch),
       .slot_req_i     (slot_req),
       .credit_return_i(credit_return),
-      .slot_bus_i     (frontend_slot_bus),
+      .slot_load_i    (frontend_slot_load),
+      .slot_ctl_i     (frontend_slot_ctl),
+      .slot_data_i    (frontend_slot_data),
       .retire_i       (1'b0)
   );
 
@@ -77,7 +82,6 @@ module cay_formal_sim_tb;
   logic           result_fire;
   logic           result_epoch;
   logic           rd_valid;
-  cay_rdata_t     rd_data;
 
   cay_engine_props #(
       .ReturnBound(ReturnBound)
@@ -91,8 +95,7 @@ module cay_formal_sim_tb;
       .accept_i      (engine_accept),
       .result_fire_i (result_fire),
       .result_epoch_i(result_epoch),
-      .rd_valid_i    (rd_valid),
-      .rd_data_i     (rd_data)
+      .rd_valid_i    (rd_valid)
   );
 
   // Register window stimulus
@@ -130,14 +133,14 @@ module cay_formal_sim_tb;
       .engine_busy_i  (1'b0),
       .drain_pending_i(1'b0),
       .init_done_i    (init_done),
-      .readback_i     ('0),
-      .readback_set_i (1'b0),
       .err_invalid_i  (err_invalid),
       .err_range_i    (err_range),
       .err_discarded_i(err_discarded),
       .epoch_fault_i  (epoch_fault),
       .lookup_i       (1'b0),
-      .lookup_banks_i ('0)
+      .lookup_banks_i ('0),
+      .rd_valid_i     (1'b0),
+      .rd_data_i      ('0)
   );
 
   // Note a command taken at the last edge
@@ -249,7 +252,6 @@ module cay_formal_sim_tb;
     engine_halt = one_in(200);
     engine_flush = one_in(200);
     rd_valid = u_engine_props.u_engine.read_pending_q && one_in(4);
-    rd_data = '0;
   endtask
 
   // Drive the register window
@@ -276,10 +278,11 @@ module cay_formal_sim_tb;
     {key_valid, credit_return, slot_req} = '0;
     key = '0;
     frontend_enable = 1'b0;
-    frontend_slot_bus = '0;
+    frontend_slot_load = 1'b0;
+    frontend_slot_ctl = '0;
+    frontend_slot_data = '0;
     {cmd_valid, engine_halt, engine_flush, engine_accept, result_fire, result_epoch, rd_valid} = '0;
     cmd = '0;
-    rd_data = '0;
     {awvalid, wvalid, bready, arvalid, rready, window_cmd_ready} = '0;
     {awaddr, araddr, wdata} = '0;
     {err_invalid, err_range, err_discarded, epoch_fault} = '0;

@@ -39,34 +39,45 @@ module cay_engine_tb
     $display("[%0d] ERROR (%s): %s", cycle, phase, message);
   endtask
 
-  // Connect the engine. The destination near copy of the slot bus carries the widest data,
-  // and the engine asserts that every other copy agrees with it.
-  localparam int unsigned WidestCopyBits = slot_copy_bits(SlotCopyDstNear);
+  // Slot as a table group holds it
+  typedef struct packed {
+    cay_slot_op_e             op;
+    cay_table_e               table_id;
+    logic                     clear;
+    logic                     epoch;
+    logic [CmdIndexWidth-1:0] index;
+    logic [SlotDataBits-1:0]  data;
+  } slot_bus_t;
 
-  logic                            cmd_valid;
-  logic                            cmd_ready;
-  cay_cmd_entry_t                  cmd;
-  logic                            halt;
-  logic                            flush;
-  logic                            slot_req;
-  logic                            slot_grant;
-  cay_slot_bus_t  [SlotCopies-1:0] slot_copies;
-  cay_slot_bus_t                   slot_bus;
-  logic                            epoch;
-  logic                            retire;
-  logic                            accept;
-  logic                            accept_epoch;
-  logic                            result_fire;
-  logic                            result_epoch;
-  logic                            rd_valid;
-  cay_rdata_t                      rd_data;
-  cay_rdata_t                      readback;
-  logic                            readback_set;
-  logic                            err_invalid;
-  logic                            err_range;
-  logic                            err_discarded;
-  logic                            busy;
-  logic                            drain_pending;
+  // Connect the engine
+  logic                              cmd_valid;
+  logic                              cmd_ready;
+  cay_cmd_entry_t                    cmd;
+  logic                              halt;
+  logic                              flush;
+  logic                              slot_req;
+  logic                              slot_grant;
+  logic                              slot_load;
+  cay_slot_ctl_t                     slot_ctl;
+  logic           [SlotDataBits-1:0] slot_data;
+  cay_slot_ctl_t                     slot_q;
+  logic           [SlotDataBits-1:0] slot_data_q;
+  slot_bus_t                         slot_bus;
+  logic                              epoch;
+  logic                              retire;
+  logic                              accept;
+  logic                              accept_epoch;
+  logic                              result_fire;
+  logic                              result_epoch;
+  logic                              rd_valid;
+  logic           [    ReadBits-1:0] rd_data;
+  logic           [    ReadBits-1:0] readback;
+  logic                              readback_set;
+  logic                              err_invalid;
+  logic                              err_range;
+  logic                              err_discarded;
+  logic                              busy;
+  logic                              drain_pending;
 
   cay_update_engine #(
       .SrcTrieEn  (SrcTrieEn),
@@ -85,7 +96,9 @@ module cay_engine_tb
       .flush_i        (flush),
       .slot_req_o     (slot_req),
       .slot_grant_i   (slot_grant),
-      .slot_bus_o     (slot_copies),
+      .slot_load_o    (slot_load),
+      .slot_ctl_o     (slot_ctl),
+      .slot_data_o    (slot_data),
       .epoch_o        (epoch),
       .retire_o       (retire),
       .accept_i       (accept),
@@ -93,9 +106,6 @@ module cay_engine_tb
       .result_fire_i  (result_fire),
       .result_epoch_i (result_epoch),
       .rd_valid_i     (rd_valid),
-      .rd_data_i      (rd_data),
-      .readback_o     (readback),
-      .readback_set_o (readback_set),
       .err_invalid_o  (err_invalid),
       .err_range_o    (err_range),
       .err_discarded_o(err_discarded),
@@ -103,7 +113,104 @@ module cay_engine_tb
       .drain_pending_o(drain_pending)
   );
 
-  assign slot_bus = slot_copies[SlotCopyDstNear];
+  // Hold the slot in one slot register, as every table group does
+  cay_slot_reg #(
+      .DataBits(SlotDataBits)
+  ) u_slot (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .test_en_i(1'b0),
+      .load_i   (slot_load),
+      .ctl_i    (slot_ctl),
+      .data_i   (slot_data),
+      .ctl_o    (slot_q),
+      .data_o   (slot_data_q)
+  );
+
+  always_comb begin
+    slot_bus.op       = slot_q.op;
+    slot_bus.table_id = slot_q.table_id;
+    slot_bus.clear    = slot_q.clear;
+    slot_bus.epoch    = slot_q.epoch;
+    slot_bus.index    = slot_q.index;
+    slot_bus.data     = slot_data_q;
+  end
+
+  // Capture read-back returns in the register window. Its command FIFO is drained here and
+  // feeds nothing, because the engine takes its commands from the FIFO model below.
+  localparam logic [11:0] AddrEngine = 12'h00C;
+  localparam logic [11:0] AddrCmd = 12'h01C;
+  localparam logic [11:0] AddrReadback = 12'h200;
+  localparam int unsigned ReadbackValidBit = 4;
+
+  logic                  awvalid;
+  logic                  awready;
+  logic           [11:0] awaddr;
+  logic                  wvalid;
+  logic                  wready;
+  logic           [31:0] wdata;
+  logic                  bvalid;
+  logic           [ 1:0] bresp;
+  logic                  arvalid;
+  logic                  arready;
+  logic           [11:0] araddr;
+  logic                  rvalid;
+  logic           [31:0] rdata;
+  logic           [ 1:0] rresp;
+  logic                  window_cmd_valid;
+  cay_cmd_entry_t        window_cmd;
+  logic                  window_halt;
+  logic                  window_flush;
+  logic                  irq;
+
+  cay_reg_window #(
+      .SrcTrieEn  (SrcTrieEn),
+      .PortRangeEn(PortRangeEn),
+      .CountersEn (CountersEn)
+  ) u_window (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .s_axi_awvalid_i(awvalid),
+      .s_axi_awready_o(awready),
+      .s_axi_awaddr_i (awaddr),
+      .s_axi_awprot_i (3'b000),
+      .s_axi_wvalid_i (wvalid),
+      .s_axi_wready_o (wready),
+      .s_axi_wdata_i  (wdata),
+      .s_axi_wstrb_i  (4'hF),
+      .s_axi_bvalid_o (bvalid),
+      .s_axi_bready_i (1'b1),
+      .s_axi_bresp_o  (bresp),
+      .s_axi_arvalid_i(arvalid),
+      .s_axi_arready_o(arready),
+      .s_axi_araddr_i (araddr),
+      .s_axi_arprot_i (3'b000),
+      .s_axi_rvalid_o (rvalid),
+      .s_axi_rready_i (1'b1),
+      .s_axi_rdata_o  (rdata),
+      .s_axi_rresp_o  (rresp),
+      .cmd_valid_o    (window_cmd_valid),
+      .cmd_ready_i    (window_cmd_valid),
+      .cmd_o          (window_cmd),
+      .halt_o         (window_halt),
+      .flush_o        (window_flush),
+      .epoch_i        (1'b0),
+      .engine_busy_i  (1'b0),
+      .drain_pending_i(1'b0),
+      .init_done_i    (1'b1),
+      .err_invalid_i  (1'b0),
+      .err_range_i    (1'b0),
+      .err_discarded_i(1'b0),
+      .epoch_fault_i  (1'b0),
+      .lookup_i       (1'b0),
+      .lookup_banks_i ('0),
+      .rd_valid_i     (rd_valid),
+      .rd_data_i      (rd_data),
+      .irq_o          (irq)
+  );
+
+  assign readback     = u_window.readback_q;
+  assign readback_set = u_window.readback_set_q;
 
   // Stamp each key with the epoch of its accept cycle, as the front end does
   assign accept_epoch = epoch;
@@ -150,7 +257,7 @@ module cay_engine_tb
   endfunction
 
   // Place each table's read point and read-back latency
-  function automatic int unsigned read_point(cay_slot_bus_t bus);
+  function automatic int unsigned read_point(slot_bus_t bus);
     case (bus.table_id)
       TableClass, TableDefaultMask: return 1;
       TableSrcRoot, TableDstRoot: return AtTrie;
@@ -161,7 +268,7 @@ module cay_engine_tb
     endcase
   endfunction
 
-  function automatic int unsigned return_latency(cay_slot_bus_t bus);
+  function automatic int unsigned return_latency(slot_bus_t bus);
     case (bus.table_id)
       TableSrcTrie, TableDstTrie, TableSrcResult, TableDstResult, TableAction: return 2;
       TableCounter: return 3;
@@ -202,16 +309,16 @@ module cay_engine_tb
   logic                                     model_epoch;
   bit                                       error_latched;
   logic            [ StatusWidth-1:0]       status;
-  cay_slot_bus_t                            expected_slots        [$];
+  slot_bus_t                                expected_slots        [$];
   bit                                       expect_req;
   logic            [             2:0]       expect_errors;
   bit                                       slot_held;
   bit                                       marker_active;
   int unsigned                              marker_age;
-  cay_slot_bus_t                            marker_bus;
+  slot_bus_t                                marker_bus;
   bit                                       read_pending;
   bit                                       expect_readback;
-  cay_rdata_t                               expected_readback;
+  logic            [    ReadBits-1:0]       expected_readback;
   bit                                       drain_expected;
   logic                                     old_epoch;
   int unsigned                              zero_cycles;
@@ -245,12 +352,12 @@ module cay_engine_tb
   int unsigned                              range_seen;
   int unsigned                              drops;
 
-  function automatic longint unsigned table_key(cay_slot_bus_t bus);
+  function automatic longint unsigned table_key(slot_bus_t bus);
     logic copy = double_buffered(bus.table_id) ? bus.epoch : 1'b0;
     return {bus.table_id, copy, bus.index};
   endfunction
 
-  function automatic cay_rdata_t table_read(cay_slot_bus_t bus);
+  function automatic cay_rdata_t table_read(slot_bus_t bus);
     longint unsigned key = table_key(bus);
     cay_rdata_t value;
     if (bus.table_id == TableCounter) begin
@@ -290,9 +397,9 @@ module cay_engine_tb
 
   // Predict the effect of one popped entry
   task automatic predict(cay_cmd_entry_t entry);
-    cay_cmd_reg_t  command;
-    verdict_e      result;
-    cay_slot_bus_t bus;
+    cay_cmd_reg_t command;
+    verdict_e     result;
+    slot_bus_t    bus;
 
     if (error_latched) begin
       expect_errors[2] = 1'b1;
@@ -338,7 +445,7 @@ module cay_engine_tb
     bus.clear    = command.clear;
     bus.epoch    = !model_epoch;
     bus.index    = command.index;
-    bus.data     = staging & ({StagingBits{1'b1}} >> (StagingBits - WidestCopyBits));
+    bus.data     = SlotDataBits'(staging);
     expected_slots.push_back(bus);
     expect_req = 1'b1;
     slot_held  = 1'b1;
@@ -352,6 +459,7 @@ module cay_engine_tb
     bit                               expect_ready;
     key_t                             key;
     logic                             fired;
+    cay_rdata_t                       noise;
 
     cycle++;
     if (cycle > TimeoutCycles) begin
@@ -435,7 +543,7 @@ module cay_engine_tb
 
       if (marker_active && marker_age == read_point(marker_bus)) begin
         if (marker_bus.op == SlotWrite) begin
-          table_mem[table_key(marker_bus)] = marker_bus.data;
+          table_mem[table_key(marker_bus)] = cay_rdata_t'(marker_bus.data);
         end else begin
           return_pending = 1'b1;
           return_age     = read_point(marker_bus) + return_latency(marker_bus);
@@ -443,10 +551,11 @@ module cay_engine_tb
         end
       end
       rd_valid <= 1'b0;
-      for (int w = 0; w < StagingWords; w++) rd_data[32*w+:32] <= $urandom;
+      for (int w = 0; w < StagingWords; w++) noise[32*w+:32] = $urandom;
+      rd_data <= ReadBits'(noise);
       if (return_pending && marker_active && marker_age + 1 == return_age) begin
         rd_valid <= 1'b1;
-        rd_data  <= return_data;
+        rd_data  <= ReadBits'(return_data);
         return_pending = 1'b0;
       end
 
@@ -549,6 +658,91 @@ module cay_engine_tb
     end
   end
 
+  // Read the window every cycle, checking READBACK words and the read-back valid bit against a
+  // model that follows the returns and the READ commands written to CMD
+  int unsigned                read_pushes = 0;
+  int unsigned                window_reads = 0;
+  int unsigned                window_read_pushes = 0;
+  logic        [ReadBits-1:0] readback_model;
+  bit                         set_model;
+  bit                         valid_model;
+  bit                         window_expect;
+  logic        [        31:0] window_expected;
+  logic        [        31:0] window_mask;
+
+  always @(posedge clk) begin
+    cay_rdata_t words;
+    bit         pushed;
+
+    if (!rst_n) begin
+      readback_model = '0;
+      set_model      = 1'b0;
+      valid_model    = 1'b0;
+      window_expect  = 1'b0;
+      read_pushes    = 0;
+      awvalid <= 1'b0;
+      wvalid  <= 1'b0;
+      awaddr  <= '0;
+      wdata   <= '0;
+      arvalid <= 1'b0;
+      araddr  <= '0;
+    end else begin
+      // Check the response to the read taken in the last cycle
+      if (rvalid !== window_expect) begin
+        fail($sformatf("window read response %b, expected %b", rvalid, window_expect));
+      end else if (window_expect && (((rdata ^ window_expected) & window_mask) != '0)) begin
+        fail($sformatf(
+             "window read returned 0x%08h, expected 0x%08h under mask 0x%08h",
+             rdata,
+             window_expected,
+             window_mask
+             ));
+      end
+      window_expect = 1'b0;
+
+      // Predict the read taken in this cycle from the registers as they stand
+      if (arvalid && arready) begin
+        words         = StagingBits'(readback_model);
+        window_expect = 1'b1;
+        if (araddr == AddrEngine) begin
+          window_expected = 32'(valid_model) << ReadbackValidBit;
+          window_mask     = 32'd1 << ReadbackValidBit;
+        end else begin
+          window_expected = words[32*int'(araddr[7:2])+:32];
+          window_mask     = '1;
+        end
+        window_reads++;
+      end
+
+      // Step the model. A READ written to CMD in the cycle of a set clears read-back valid.
+      pushed = awvalid && awready && (wdata[2:0] == OpRead);
+      if (pushed) window_read_pushes++;
+      if (pushed) valid_model = 1'b0;
+      else if (set_model) valid_model = 1'b1;
+      set_model = rd_valid;
+      if (rd_valid) readback_model = rd_data;
+
+      // Write a READ to CMD for each READ the host sends, and now and then at random
+      if (!awvalid || awready) begin
+        if (read_pushes != 0 || $urandom_range(63) == 0) begin
+          if (read_pushes != 0) read_pushes--;
+          awvalid <= 1'b1;
+          wvalid  <= 1'b1;
+          awaddr  <= AddrCmd;
+          wdata   <= {16'd0, 7'd0, 5'(TableAction), 1'b0, 3'(OpRead)};
+        end else begin
+          awvalid <= 1'b0;
+          wvalid  <= 1'b0;
+        end
+      end
+
+      // Read ENGINE or a random READBACK word
+      arvalid <= 1'b1;
+      if ($urandom_range(7) == 0) araddr <= AddrEngine;
+      else araddr <= AddrReadback + 12'(4 * $urandom_range(StagingWords - 1));
+    end
+  end
+
   // Drive the host
 
   task automatic tick(int unsigned count = 1);
@@ -566,6 +760,7 @@ module cay_engine_tb
   task automatic push_command(int unsigned opcode, int unsigned table_code, int unsigned index,
                               bit clear = 1'b0);
     push(command_entry(opcode, table_code, index, clear));
+    if (opcode == OpRead) read_pushes++;
   endtask
 
   // Stage random words and write them, one host write a cycle
@@ -994,7 +1189,10 @@ module cay_engine_tb
 
     $display("engine_tb: %0d slots, %0d reads, %0d flips, %0d retires, %0d discards, %0d drops",
              slots_done, reads_done, flips_done, retires_seen, discards_seen, drops);
-    if (retires_seen == 0 || flips_done == 0 || discards_seen == 0 || slots_done == 0) begin
+    $display("engine_tb: %0d window reads, %0d READ commands written to the window", window_reads,
+             window_read_pushes);
+    if (retires_seen == 0 || flips_done == 0 || discards_seen == 0 || slots_done == 0
+        || window_reads == 0 || window_read_pushes == 0) begin
       fail("a test group ran no case");
     end
     if (errors == 0) $display("TEST PASSED");
