@@ -277,7 +277,6 @@ module cay_acl
   ) u_engine (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .test_en_i      (test_en_i),
       .cmd_valid_i    (cmd_valid),
       .cmd_ready_o    (cmd_ready),
       .cmd_i          (cmd),

@@ -13,7 +13,6 @@ module cay_update_engine
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic test_en_i,
 
     // Command FIFO, first-word fall-through
     input  logic           cmd_valid_i,
@@ -92,9 +91,9 @@ module cay_update_engine
   assign is_read    = (command.opcode == OpRead);
   assign is_flip    = (command.opcode == OpFlip);
 
-  // Ignore reserved command bits. The engine has no clock gate for test_en_i to open.
+  // Ignore reserved command bits
   logic unused_reserved;
-  assign unused_reserved = ^{command.reserved, test_en_i};
+  assign unused_reserved = ^command.reserved;
 
   // Check the table against the build
   always_comb begin

@@ -80,7 +80,7 @@ foreach path_end [find_timing_paths -path_delay max -path_group reg2reg -group_p
 # Paths that the architecture names
 if {$top eq "cay_acl"} {
   set banks [get_cells -hierarchical -quiet * -filter "ref_name == cay_tcam_bank"]
-  set slot_bus [get_cells -quiet u_engine/gen_copy*_q* \
+  set slot_bus [get_cells -hierarchical -quiet *u_slot*_q* \
                   -filter "is_hierarchical == 0 && name !~ *u_gate*"]
   set encoders [concat [leaf_cells u_resolve/bank_found_q*] [leaf_cells u_resolve/bank_entry_q*]]
   set rule [concat [leaf_cells u_resolve/rule_q*] [leaf_cells u_resolve/rule_hit_q*]]

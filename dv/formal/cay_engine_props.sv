@@ -63,7 +63,6 @@ module cay_engine_props
   ) u_engine (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .test_en_i      (1'b0),
       .cmd_valid_i    (cmd_valid_i),
       .cmd_ready_o    (cmd_ready),
       .cmd_i          (cmd_i),

@@ -88,7 +88,6 @@ module cay_engine_tb
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .test_en_i      (1'b0),
       .cmd_valid_i    (cmd_valid),
       .cmd_ready_o    (cmd_ready),
       .cmd_i          (cmd),
