@@ -9,6 +9,7 @@ module cay_resolve
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_en_i,
     input logic epoch_i,
 
     // Hits from the array
@@ -20,10 +21,12 @@ module cay_resolve
     output cay_result_t result_o,
 
     // Update slots
-    input  cay_slot_bus_t slot_bus_i,
-    input  logic          retire_i,
-    output logic          rd_valid_o,
-    output cay_rdata_t    rd_data_o,
+    input  logic                                slot_load_i,
+    input  cay_slot_ctl_t                       slot_ctl_i,
+    input  logic          [ResolveSlotBits-1:0] slot_data_i,
+    input  logic                                retire_i,
+    output logic                                rd_valid_o,
+    output logic          [ResolveReadBits-1:0] rd_data_o,
 
     output logic init_done_o
 );
@@ -49,6 +52,8 @@ module cay_resolve
   logic          [ RuleIndexWidth-1:0]                      rule_q;
 
   // Action step
+  cay_slot_ctl_t                                            slot_q;
+  logic          [ResolveSlotBits-1:0]                      slot_data_q;
   logic                                                     slot_here;
   logic                                                     action_slot;
   logic                                                     action_write;
@@ -77,8 +82,8 @@ module cay_resolve
   logic                                                     counter_valid;
   logic          [   CounterWidth-1:0]                      counter_value;
   logic                                                     rd_valid_q;
-  logic          [    ActionWidth-1:0]                      rd_value_d;
-  logic          [    ActionWidth-1:0]                      rd_value_q;
+  logic          [ResolveReadBits-1:0]                      rd_value_d;
+  logic          [ResolveReadBits-1:0]                      rd_value_q;
 
   // Queue
   logic                                                     queue_full;
@@ -128,18 +133,31 @@ module cay_resolve
     rule_q     <= cross_found ? {cross_bank, bank_entry_q[cross_bank]} : '0;
   end
 
+  // Hold the slot beside the action memory
+  cay_slot_reg #(
+      .DataBits(ResolveSlotBits)
+  ) u_slot (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(test_en_i),
+      .load_i   (slot_load_i),
+      .ctl_i    (slot_ctl_i),
+      .data_i   (slot_data_i),
+      .ctl_o    (slot_q),
+      .data_o   (slot_data_q)
+  );
+
   // Decode the slot at the action step
-  assign slot_here = rule_ctl_q.slot && (slot_bus_i.op != SlotIdle);
-  assign slot_index = slot_bus_i.index[RuleIndexWidth-1:0];
-  assign action_slot = slot_here && (slot_bus_i.table_id == TableAction);
-  assign action_write = action_slot && (slot_bus_i.op == SlotWrite);
-  assign action_read = action_slot && (slot_bus_i.op == SlotRead);
-  assign default_write = slot_here && (slot_bus_i.op == SlotWrite)
-                       && (slot_bus_i.table_id == TableDefaultAction);
-  assign default_read  = slot_here && (slot_bus_i.op == SlotRead)
-                       && (slot_bus_i.table_id == TableDefaultAction);
-  assign counter_read  = slot_here && (slot_bus_i.op == SlotRead)
-                       && (slot_bus_i.table_id == TableCounter);
+  assign slot_here = rule_ctl_q.slot && (slot_q.op != SlotIdle);
+  assign slot_index = slot_q.index[RuleIndexWidth-1:0];
+  assign action_slot = slot_here && (slot_q.table_id == TableAction);
+  assign action_write = action_slot && (slot_q.op == SlotWrite);
+  assign action_read = action_slot && (slot_q.op == SlotRead);
+  assign default_write = slot_here && (slot_q.op == SlotWrite)
+                       && (slot_q.table_id == TableDefaultAction);
+  assign default_read  = slot_here && (slot_q.op == SlotRead)
+                       && (slot_q.table_id == TableDefaultAction);
+  assign counter_read = slot_here && (slot_q.op == SlotRead) && (slot_q.table_id == TableCounter);
 
   // Read the action of a hit, or serve the slot
   assign key_hit = rule_ctl_q.valid && rule_hit_q;
@@ -154,7 +172,7 @@ module cay_resolve
       .ce_i   (action_ce),
       .we_i   (action_write),
       .addr_i (action_addr),
-      .wdata_i(slot_bus_i.data[ActionWidth-1:0]),
+      .wdata_i(slot_data_q[ActionWidth-1:0]),
       .rdata_o(action_rdata)
   );
 
@@ -163,7 +181,7 @@ module cay_resolve
     if (!rst_ni) begin
       default_q <= '0;
     end else if (default_write) begin
-      default_q[slot_bus_i.epoch] <= slot_bus_i.data[ActionWidth-1:0];
+      default_q[slot_q.epoch] <= slot_data_q[ActionWidth-1:0];
     end else if (retire_i) begin
       default_q[!epoch_i] <= default_q[epoch_i];
     end
@@ -229,7 +247,7 @@ module cay_resolve
         .rst_ni      (rst_ni),
         .increment_i (key_hit),
         .read_i      (counter_read),
-        .clear_i     (slot_bus_i.clear),
+        .clear_i     (slot_q.clear),
         .index_i     (counter_read ? slot_index : rule_q),
         .read_valid_o(counter_valid),
         .read_value_o(counter_value),
@@ -249,19 +267,23 @@ module cay_resolve
     assign init_done_o   = init_done_q;
     assign counter_valid = 1'b0;
     assign counter_value = '0;
+
+    // Sink the clear flag, which only counter reads take
+    logic unused_slot_bits;
+    assign unused_slot_bits = ^{slot_q.clear};
   end
 
   // Return read data, zero while idle
   always_comb begin
     rd_value_d = '0;
     if (default_read) begin
-      rd_value_d = default_q[slot_bus_i.epoch];
+      rd_value_d = ResolveReadBits'(default_q[slot_q.epoch]);
     end
     if (action_read_q) begin
-      rd_value_d = action_rdata;
+      rd_value_d = ResolveReadBits'(action_rdata);
     end
     if (counter_valid) begin
-      rd_value_d = counter_value;
+      rd_value_d = ResolveReadBits'(counter_value);
     end
   end
 
@@ -276,17 +298,17 @@ module cay_resolve
   end
 
   assign rd_valid_o = rd_valid_q;
-  assign rd_data_o  = cay_rdata_t'(rd_value_q);
+  assign rd_data_o  = rd_value_q;
 
   `CAY_ASSERT(ActionEnable_A, action_ce |-> key_hit || action_slot)
   `CAY_ASSERT(ActionSlotNotKey_A, !(key_hit && action_slot))
   `CAY_ASSERT(
       SlotIndexInRange_A,
-      slot_here && (slot_bus_i.table_id inside {TableAction, TableCounter}) |-> slot_bus_i.index < CmdIndexWidth'(RuleCount))
+      slot_here && (slot_q.table_id inside {TableAction, TableCounter}) |-> slot_q.index < CmdIndexWidth'(RuleCount))
   `CAY_ASSERT(DefaultIndexZero_A,
-              slot_here && (slot_bus_i.table_id == TableDefaultAction) |-> slot_bus_i.index == '0)
+              slot_here && (slot_q.table_id == TableDefaultAction) |-> slot_q.index == '0)
   `CAY_ASSERT(CounterReadOnly_A,
-              !(slot_here && (slot_bus_i.table_id == TableCounter) && (slot_bus_i.op != SlotRead)))
+              !(slot_here && (slot_q.table_id == TableCounter) && (slot_q.op != SlotRead)))
   `CAY_ASSERT(CounterPresent_A, CountersEn || !counter_read)
   `CAY_ASSERT(DefaultWriteNotRetire_A, !(default_write && retire_i))
   `CAY_ASSERT(OneReadSource_A, $onehot0({default_read, action_read_q, counter_valid}))

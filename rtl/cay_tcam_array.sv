@@ -22,10 +22,12 @@ module cay_tcam_array
     input logic       [RangeCount-1:0] dst_range_i,
 
     // Update slots
-    input  cay_slot_bus_t slot_bus_i,
-    input  logic          retire_i,
-    output logic          rd_valid_o,
-    output cay_rdata_t    rd_data_o,
+    input  logic                              slot_load_i,
+    input  cay_slot_ctl_t                     slot_ctl_i,
+    input  logic          [ArraySlotBits-1:0] slot_data_i,
+    input  logic                              retire_i,
+    output logic                              rd_valid_o,
+    output logic          [ArrayReadBits-1:0] rd_data_o,
 
     // Hits to the resolve
     output cay_match_t match_o,
@@ -46,6 +48,8 @@ module cay_tcam_array
   logic            [       TagWidth-1:0]      hit_tag_q;
   logic                                       lookup_q;
   logic            [     CountWidth-1:0]      lookup_banks_q;
+  cay_slot_ctl_t                              slot_q;
+  logic            [  ArraySlotBits-1:0]      slot_data_q;
   logic                                       slot_ahead;
   logic                                       rule_slot;
   logic                                       slot_here;
@@ -113,32 +117,45 @@ module cay_tcam_array
     hit_tag_q     <= operand_tag_q;
   end
 
+  // Hold the slot beside the banks
+  cay_slot_reg #(
+      .DataBits(ArraySlotBits)
+  ) u_slot (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(test_en_i),
+      .load_i   (slot_load_i),
+      .ctl_i    (slot_ctl_i),
+      .data_i   (slot_data_i),
+      .ctl_o    (slot_q),
+      .data_o   (slot_data_q)
+  );
+
   // Hand a rule slot to its bank one step ahead of the compare step. The bank
   // registers it and writes at the compare step, as a key would compare.
-  assign slot_ahead = side_i.ctl.slot && (slot_bus_i.op != SlotIdle);
-  assign rule_slot = slot_ahead && (slot_bus_i.table_id inside {TableRule, TableRuleValid});
-  assign write_rule = (slot_bus_i.op == SlotWrite) && (slot_bus_i.table_id == TableRule);
-  assign write_valid_only = (slot_bus_i.op == SlotWrite) && (slot_bus_i.table_id == TableRuleValid);
+  assign slot_ahead = side_i.ctl.slot && (slot_q.op != SlotIdle);
+  assign rule_slot = slot_ahead && (slot_q.table_id inside {TableRule, TableRuleValid});
+  assign write_rule = (slot_q.op == SlotWrite) && (slot_q.table_id == TableRule);
+  assign write_valid_only = (slot_q.op == SlotWrite) && (slot_q.table_id == TableRuleValid);
   assign write_any = write_rule || write_valid_only;
 
   // Read valid bits at the compare step
-  assign slot_here = operand_ctl_q.slot && (slot_bus_i.op != SlotIdle);
-  assign read_valid       = slot_here && (slot_bus_i.op == SlotRead)
-                          && (slot_bus_i.table_id == TableRuleValid);
+  assign slot_here = operand_ctl_q.slot && (slot_q.op != SlotIdle);
+  assign read_valid = slot_here && (slot_q.op == SlotRead) && (slot_q.table_id == TableRuleValid);
 
-  assign slot_index = slot_bus_i.index[RuleIndexWidth-1:0];
+  assign slot_index = slot_q.index[RuleIndexWidth-1:0];
   assign slot_bank = slot_index[RuleIndexWidth-1-:BankIndexWidth];
   assign slot_entry = slot_index[EntryIndexWidth-1:0];
 
-  assign wdata = slot_bus_i.data[RuleWriteBits-1:0];
-  assign wvalid = write_rule ? wdata.valid : slot_bus_i.data[0];
+  assign wdata = slot_data_q[RuleWriteBits-1:0];
+  assign wvalid = write_rule ? wdata.valid : slot_data_q[0];
 
   // Select the halves written and copied
   for (genvar h = 0; h < 2; h++) begin : gen_half
     localparam bit Half = (h == 1);
 
-    assign write_label[h] = write_rule && (slot_bus_i.epoch == Half);
-    assign write_valid[h] = write_any && (slot_bus_i.epoch == Half);
+    assign write_label[h] = write_rule && (slot_q.epoch == Half);
+    assign write_valid[h] = write_any && (slot_q.epoch == Half);
     assign copy_half[h]   = retire_i && (epoch_i != Half);
   end
 
@@ -200,7 +217,7 @@ module cay_tcam_array
   end
 
   assign rd_valid_o     = rd_valid_q;
-  assign rd_data_o      = cay_rdata_t'(rd_bits_q);
+  assign rd_data_o      = rd_bits_q;
 
   // Drive the match word
   assign match_o.ctl    = hit_ctl_q;
@@ -210,15 +227,19 @@ module cay_tcam_array
   assign lookup_o       = lookup_q;
   assign lookup_banks_o = lookup_banks_q;
 
+  // Sink the slot flag that no table here uses
+  logic unused_slot_bits;
+  assign unused_slot_bits = ^{slot_q.clear};
+
   `CAY_ASSERT_INIT(BanksInRange_A, (Banks >= 1) && (Banks <= BankCount))
   `CAY_ASSERT(SideSlotNotKey_A, !(side_i.ctl.valid && side_i.ctl.slot))
   `CAY_ASSERT(SrcLenInRange_A, side_i.ctl.valid |-> src_label_i.len <= LabelLenWidth'(LabelWidth))
   `CAY_ASSERT(DstLenInRange_A, side_i.ctl.valid |-> dst_label_i.len <= LabelLenWidth'(LabelWidth))
   `CAY_ASSERT(
       SlotIndexInRange_A,
-      slot_here && (slot_bus_i.table_id inside {TableRule, TableRuleValid}) |-> slot_bus_i.index < CmdIndexWidth'(RuleCount))
+      slot_here && (slot_q.table_id inside {TableRule, TableRuleValid}) |-> slot_q.index < CmdIndexWidth'(RuleCount))
   `CAY_ASSERT(NoRuleRead_A,
-              !(slot_here && (slot_bus_i.op == SlotRead) && (slot_bus_i.table_id == TableRule)))
+              !(slot_here && (slot_q.op == SlotRead) && (slot_q.table_id == TableRule)))
   `CAY_ASSERT(RuleSlotNotRetire_A, !(rule_slot && retire_i))
   `CAY_ASSERT(ReadDataQuiet_A, !rd_valid_o |-> rd_data_o == '0)
   `CAY_ASSERT(ReadPulse_A, rd_valid_o |=> !rd_valid_o)

@@ -27,6 +27,8 @@ module cay_match_tb
   localparam int unsigned InitCycles = CountersEn ? RuleCount : 1;
   localparam logic [BankCount-1:0] AllBanks = '1;
 
+  typedef logic [SlotDataBits-1:0] slot_data_t;
+
   typedef enum int {
     ItemBubble,
     ItemKey,
@@ -86,28 +88,30 @@ module cay_match_tb
   } flow_t;
 
   // Design under test
-  logic                    clk;
-  logic                    rst_ni;
-  logic                    test_en = 1'b0;
-  logic                    epoch = 1'b0;
-  logic                    retire = 1'b0;
-  cay_side_t               side;
-  cay_label_t              src_label;
-  cay_label_t              dst_label;
-  logic [RangeCount-1:0]   src_range;
-  logic [RangeCount-1:0]   dst_range;
-  cay_slot_bus_t           slot_bus;
-  logic                    array_rd_valid;
-  cay_rdata_t              array_rd_data;
-  cay_match_t              match;
-  logic                    lookup;
-  logic [BankIndexWidth:0] lookup_banks;
-  logic                    result_valid;
-  logic                    result_ready = 1'b0;
-  cay_result_t             result;
-  logic                    resolve_rd_valid;
-  cay_rdata_t              resolve_rd_data;
-  logic                    init_done;
+  logic                       clk;
+  logic                       rst_ni;
+  logic                       test_en = 1'b0;
+  logic                       epoch = 1'b0;
+  logic                       retire = 1'b0;
+  cay_side_t                  side;
+  cay_label_t                 src_label;
+  cay_label_t                 dst_label;
+  logic [RangeCount-1:0]      src_range;
+  logic [RangeCount-1:0]      dst_range;
+  logic                       slot_load;
+  cay_slot_ctl_t              slot_ctl;
+  slot_data_t                 slot_data;
+  logic                       array_rd_valid;
+  logic [ArrayReadBits-1:0]   array_rd_data;
+  cay_match_t                 match;
+  logic                       lookup;
+  logic [BankIndexWidth:0]    lookup_banks;
+  logic                       result_valid;
+  logic                       result_ready = 1'b0;
+  cay_result_t                result;
+  logic                       resolve_rd_valid;
+  logic [ResolveReadBits-1:0] resolve_rd_data;
+  logic                       init_done;
 
   initial begin
     clk = 1'b0;
@@ -124,7 +128,9 @@ module cay_match_tb
     .dst_label_i    (dst_label),
     .src_range_i    (src_range),
     .dst_range_i    (dst_range),
-    .slot_bus_i     (slot_bus),
+    .slot_load_i    (slot_load),
+    .slot_ctl_i     (slot_ctl),
+    .slot_data_i    (slot_data[ArraySlotBits-1:0]),
     .retire_i       (retire),
     .rd_valid_o     (array_rd_valid),
     .rd_data_o      (array_rd_data),
@@ -138,12 +144,15 @@ module cay_match_tb
   ) u_resolve (
     .clk_i          (clk),
     .rst_ni         (rst_ni),
+    .test_en_i      (test_en),
     .epoch_i        (epoch),
     .match_i        (match),
     .result_valid_o (result_valid),
     .result_ready_i (result_ready),
     .result_o       (result),
-    .slot_bus_i     (slot_bus),
+    .slot_load_i    (slot_load),
+    .slot_ctl_i     (slot_ctl),
+    .slot_data_i    (slot_data[ResolveSlotBits-1:0]),
     .retire_i       (retire),
     .rd_valid_o     (resolve_rd_valid),
     .rd_data_o      (resolve_rd_data),
@@ -182,7 +191,8 @@ module cay_match_tb
   bit                      plan_reset;
   item_t                   plan_item;
   bit                      plan_slot;
-  cay_slot_bus_t           plan_bus;
+  cay_slot_ctl_t           plan_ctl;
+  slot_data_t              plan_data;
   bit                      plan_retire;
 
   // Statistics
@@ -204,12 +214,12 @@ module cay_match_tb
   endfunction
 
   // Fill a vector with random bits
-  function automatic cay_rdata_t random_data();
-    cay_rdata_t data;
+  function automatic slot_data_t random_data();
+    logic [StagingBits-1:0] data;
     for (int w = 0; w < StagingWords; w++) begin
       data[w*32+:32] = $urandom;
     end
-    return data;
+    return data[SlotDataBits-1:0];
   endfunction
 
   function automatic logic [63:0] random64();
@@ -255,7 +265,7 @@ module cay_match_tb
     ex.epoch  = it.epoch;
     ex.hit    = (rule >= 0);
     ex.rule   = ex.hit ? RuleIndexWidth'(rule) : '0;
-    ex.cycle0 = cycle;
+    ex.cycle0 = start_cycle();
     if (ex.hit) begin
       if (!action_known[ex.rule]) fail($sformatf("test hits rule %0d before its action", ex.rule));
       ex.action = actions[ex.rule];
@@ -277,14 +287,16 @@ module cay_match_tb
   endfunction
 
   // Apply a slot to the reference in key order
-  function automatic void model_slot(cay_slot_bus_t bus);
+  function automatic void model_slot(cay_slot_ctl_t ctl, slot_data_t data);
     int              index;
     int              e;
+    int              start;
     cay_rule_write_t image;
-    index = int'(bus.index);
-    e     = int'(bus.epoch);
-    image = bus.data[RuleWriteBits-1:0];
-    case (bus.table_id)
+    index = int'(ctl.index);
+    e     = int'(ctl.epoch);
+    start = start_cycle();
+    image = data[RuleWriteBits-1:0];
+    case (ctl.table_id)
       TableRule: begin
         rules[index].value          = image.value;
         rules[index].care           = image.care;
@@ -294,31 +306,31 @@ module cay_match_tb
         rules[index].written        = 1'b1;
       end
       TableRuleValid: begin
-        if (bus.op == SlotWrite) begin
-          rules[index].valid[e] = bus.data[0];
+        if (ctl.op == SlotWrite) begin
+          rules[index].valid[e] = data[0];
         end else begin
-          expect_read(cycle + int'(RuleValidReadAt),
+          expect_read(start + int'(RuleValidReadAt),
                       {62'd0, rules[index].valid[1], rules[index].valid[0]}, "rule valid");
         end
       end
       TableAction: begin
-        if (bus.op == SlotWrite) begin
-          actions[index]      = bus.data[ActionWidth-1:0];
+        if (ctl.op == SlotWrite) begin
+          actions[index]      = data[ActionWidth-1:0];
           action_known[index] = 1'b1;
         end else begin
-          expect_read(cycle + int'(ActionReadAt), actions[index], "action");
+          expect_read(start + int'(ActionReadAt), actions[index], "action");
         end
       end
       TableDefaultAction: begin
-        if (bus.op == SlotWrite) begin
-          defaults[e] = bus.data[ActionWidth-1:0];
+        if (ctl.op == SlotWrite) begin
+          defaults[e] = data[ActionWidth-1:0];
         end else begin
-          expect_read(cycle + int'(DefaultReadAt), defaults[e], "default action");
+          expect_read(start + int'(DefaultReadAt), defaults[e], "default action");
         end
       end
       TableCounter: begin
-        expect_read(cycle + int'(CounterReadAt), counters[index], "counter");
-        if (bus.clear) counters[index] = '0;
+        expect_read(start + int'(CounterReadAt), counters[index], "counter");
+        if (ctl.clear) counters[index] = '0;
       end
       default: fail("test issued a slot for another table");
     endcase
@@ -354,8 +366,14 @@ module cay_match_tb
     return count;
   endfunction
 
+  // Plan every item one cycle ahead of its cycle 0, as the engine loads the
+  // slot registers in the cycle before the slot marker
+  function automatic int start_cycle();
+    return cycle + 1;
+  endfunction
+
   function automatic bit slot_free();
-    return cycle > slot_until;
+    return start_cycle() > slot_until;
   endfunction
 
   function automatic bit credit();
@@ -389,10 +407,10 @@ module cay_match_tb
 
   // Check the outputs of the cycle just started
   function automatic void check_cycle();
-    int         appear;
-    item_t      it;
-    logic       any_read;
-    cay_rdata_t data;
+    int                  appear;
+    item_t               it;
+    logic                any_read;
+    logic [ReadBits-1:0] data;
 
     // Everything quiet in reset
     if (!rst_ni) begin
@@ -425,7 +443,7 @@ module cay_match_tb
     if (!resolve_rd_valid && resolve_rd_data != '0) fail("resolve read data not zero while idle");
     any_read = array_rd_valid | resolve_rd_valid;
     if (array_rd_valid && resolve_rd_valid) fail("two read returns in one cycle");
-    data = array_rd_data | resolve_rd_data;
+    data = ReadBits'(array_rd_data) | ReadBits'(resolve_rd_data);
     if (any_read) begin
       reads_seen++;
       if (reads.size() == 0) begin
@@ -435,7 +453,7 @@ module cay_match_tb
           fail($sformatf("%s read returned in cycle %0d, expected %0d", reads[0].what, cycle,
                          reads[0].due));
         end
-        if (data[CounterWidth-1:0] != reads[0].value || data[StagingBits-1:CounterWidth] != '0) begin
+        if (data[CounterWidth-1:0] != reads[0].value || data[ReadBits-1:CounterWidth] != '0) begin
           fail($sformatf("%s read returned %h, expected %h", reads[0].what, data[63:0],
                          reads[0].value));
         end
@@ -478,20 +496,24 @@ module cay_match_tb
   function automatic void apply_plan();
     item_t it;
     logic  ready;
+    int    start;
 
     // Hold reset with nothing scheduled
     rst_ni = !plan_reset;
     if (plan_reset) begin
       result_ready = 1'b0;
       retire       = 1'b0;
+      slot_load    = 1'b0;
+      slot_ctl.op  = SlotIdle;
       plan_item    = bubble();
       plan_slot    = 1'b0;
       plan_retire  = 1'b0;
       return;
     end
 
-    // Schedule cycle 0 of a key or slot marker
-    it = plan_slot ? bubble() : plan_item;
+    // Schedule cycle 0 of a key or slot marker for the next cycle
+    start = start_cycle();
+    it    = plan_slot ? bubble() : plan_item;
     if (plan_slot) it.kind = ItemSlot;
     it.epoch = epoch;
     if (it.kind == ItemKey) begin
@@ -500,21 +522,27 @@ module cay_match_tb
       expected.push_back(model_key(it));
       keys_sent++;
     end
-    ring[RingBits'(cycle)] = it;
+    ring[RingBits'(start)] = it;
 
-    // Drive the slot bus from the grant cycle for the hold time
+    // Load the slot registers a cycle ahead of the marker and hold the op for
+    // the hold time. Free cycles load random fields with an idle op.
     if (plan_slot) begin
       if (!slot_free()) fail("test granted a slot while one is in flight");
-      slot_bus   = plan_bus;
-      slot_until = cycle + int'(SlotHoldCycles) - 1;
-      model_slot(plan_bus);
+      slot_load  = 1'b1;
+      slot_ctl   = plan_ctl;
+      slot_data  = plan_data;
+      slot_until = start + int'(SlotHoldCycles) - 1;
+      model_slot(plan_ctl, plan_data);
       slots_sent++;
     end else if (slot_free()) begin
-      slot_bus.data  = random_data();
-      slot_bus.op    = SlotIdle;
-      slot_bus.epoch = 1'($urandom);
-      slot_bus.clear = 1'($urandom);
-      slot_bus.index = CmdIndexWidth'($urandom);
+      slot_load      = 1'b1;
+      slot_data      = random_data();
+      slot_ctl.op    = SlotIdle;
+      slot_ctl.epoch = 1'($urandom);
+      slot_ctl.clear = 1'($urandom);
+      slot_ctl.index = CmdIndexWidth'($urandom);
+    end else begin
+      slot_load = 1'b0;
     end
 
     // Drive the assembly inputs of the key from 36 cycles back
@@ -583,14 +611,14 @@ module cay_match_tb
   endtask
 
   task automatic send_slot(cay_slot_op_e op, cay_table_e table_id, int index, logic slot_epoch,
-                           logic clear, cay_rdata_t data);
+                           logic clear, slot_data_t data);
     while (!slot_free()) next_cycle();
-    plan_bus.data     = data;
-    plan_bus.op       = op;
-    plan_bus.table_id = table_id;
-    plan_bus.index    = CmdIndexWidth'(index);
-    plan_bus.epoch    = slot_epoch;
-    plan_bus.clear    = clear;
+    plan_data         = data;
+    plan_ctl.op       = op;
+    plan_ctl.table_id = table_id;
+    plan_ctl.index    = CmdIndexWidth'(index);
+    plan_ctl.epoch    = slot_epoch;
+    plan_ctl.clear    = clear;
     plan_slot         = 1'b1;
     next_cycle();
   endtask
@@ -598,7 +626,7 @@ module cay_match_tb
   task automatic write_rule(int index, logic slot_epoch, cay_rule_fields_t value,
                             cay_rule_fields_t care, cay_label_pair_t label_value,
                             cay_label_pair_t label_care, logic valid);
-    cay_rdata_t      data;
+    slot_data_t      data;
     cay_rule_write_t image;
     image.valid       = valid;
     image.label_care  = label_care;
@@ -611,21 +639,21 @@ module cay_match_tb
   endtask
 
   task automatic write_action(int index, logic [ActionWidth-1:0] action);
-    cay_rdata_t data;
+    slot_data_t data;
     data = random_data();
     data[ActionWidth-1:0] = action;
     send_slot(SlotWrite, TableAction, index, 1'($urandom), 1'b0, data);
   endtask
 
   task automatic write_default(logic slot_epoch, logic [ActionWidth-1:0] action);
-    cay_rdata_t data;
+    slot_data_t data;
     data = random_data();
     data[ActionWidth-1:0] = action;
     send_slot(SlotWrite, TableDefaultAction, 0, slot_epoch, 1'b0, data);
   endtask
 
   task automatic write_valid(int index, logic slot_epoch, logic valid);
-    cay_rdata_t data;
+    slot_data_t data;
     data = random_data();
     data[0] = valid;
     send_slot(SlotWrite, TableRuleValid, index, slot_epoch, 1'b0, data);
@@ -1203,7 +1231,9 @@ module cay_match_tb
     dst_label   = '0;
     src_range   = '0;
     dst_range   = '0;
-    slot_bus    = '0;
+    slot_load   = 1'b0;
+    slot_ctl    = '0;
+    slot_data   = '0;
 
     // Give reset a falling edge, because the entry flops get no clock while
     // their gates are closed and would otherwise keep their initial state
