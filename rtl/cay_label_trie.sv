@@ -9,18 +9,20 @@ module cay_label_trie
     parameter int unsigned Words     = StageWords,
     parameter int unsigned Results   = ResultEntries
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          epoch_i,
-    input  cay_pipe_ctl_t                 ctl_i,
-    input  logic          [AddrWidth-1:0] addr_i,
-    output cay_label_t                    label_o,
-    input  cay_slot_bus_t                 slot_bus_near_i,
-    input  cay_slot_bus_t                 slot_bus_far_i,
-    input  logic                          retire_i,
-    output logic                          rd_valid_o,
-    output cay_rdata_t                    rd_data_o,
-    output logic                          epoch_fault_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             test_en_i,
+    input  logic                             epoch_i,
+    input  cay_pipe_ctl_t                    ctl_i,
+    input  logic          [   AddrWidth-1:0] addr_i,
+    output cay_label_t                       label_o,
+    input  logic                             slot_load_i,
+    input  cay_slot_ctl_t                    slot_ctl_i,
+    input  logic          [TrieSlotBits-1:0] slot_data_i,
+    input  logic                             retire_i,
+    output logic                             rd_valid_o,
+    output logic          [TrieReadBits-1:0] rd_data_o,
+    output logic                             epoch_fault_o
 );
 
   localparam cay_table_e RootTable = Direction ? TableDstRoot : TableSrcRoot;
@@ -33,6 +35,12 @@ module cay_label_trie
   cay_walk_t [StageCount:1] state;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Slot registers, near and far half
+  cay_slot_ctl_t slot_near_q;
+  logic [TrieNearSlotBits-1:0] slot_near_data_q;
+  cay_slot_ctl_t slot_far_q;
+  logic [TrieFarSlotBits-1:0] slot_far_data_q;
+
   // Read-back returns
   logic root_rd_valid;
   logic [TrieRootBits-1:0] root_rd_data;
@@ -42,37 +50,79 @@ module cay_label_trie
   logic [TrieResultBits-1:0] result_rd_data;
   logic [TrieWordWidth-1:0] stage_rd_merged;
 
+  // Load both slot copies from the engine. The near copy serves the root and
+  // stages 1 to SlotNearStages, the far copy the later stages and the results.
+  cay_slot_reg #(
+      .DataBits(TrieNearSlotBits)
+  ) u_slot_near (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(test_en_i),
+      .load_i   (slot_load_i),
+      .ctl_i    (slot_ctl_i),
+      .data_i   (slot_data_i[TrieNearSlotBits-1:0]),
+      .ctl_o    (slot_near_q),
+      .data_o   (slot_near_data_q)
+  );
+
+  cay_slot_reg #(
+      .DataBits(TrieFarSlotBits)
+  ) u_slot_far (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(test_en_i),
+      .load_i   (slot_load_i),
+      .ctl_i    (slot_ctl_i),
+      .data_i   (slot_data_i[TrieFarSlotBits-1:0]),
+      .ctl_o    (slot_far_q),
+      .data_o   (slot_far_data_q)
+  );
+
   // Root
   cay_trie_root u_root (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .table_i   (RootTable),
-      .epoch_i   (epoch_i),
-      .retire_i  (retire_i),
-      .slot_bus_i(slot_bus_near_i),
-      .ctl_i     (ctl_i),
-      .addr_i    (addr_i),
-      .state_o   (state[1]),
-      .rd_valid_o(root_rd_valid),
-      .rd_data_o (root_rd_data)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .table_i    (RootTable),
+      .epoch_i    (epoch_i),
+      .retire_i   (retire_i),
+      .slot_i     (slot_near_q),
+      .slot_data_i(slot_near_data_q[TrieRootBits-1:0]),
+      .ctl_i      (ctl_i),
+      .addr_i     (addr_i),
+      .state_o    (state[1]),
+      .rd_valid_o (root_rd_valid),
+      .rd_data_o  (root_rd_data)
   );
 
   // SRAM stages. Each stage takes its number and table on ports, not as
   // parameters, so that every stage of both tries is the same module and
   // synthesis maps it once.
   for (genvar s = 1; s < StageCount; s++) begin : gen_stage
+    cay_slot_ctl_t slot;
+    logic [TrieWordWidth-1:0] slot_data;
+
+    // Take the slot copy of this half
+    if (s <= SlotNearStages) begin : gen_near
+      assign slot      = slot_near_q;
+      assign slot_data = slot_near_data_q[TrieWordWidth-1:0];
+    end else begin : gen_far
+      assign slot      = slot_far_q;
+      assign slot_data = slot_far_data_q[TrieWordWidth-1:0];
+    end
+
     cay_trie_stage #(
         .Words(Words)
     ) u_stage (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .stage_i   (StageIndexWidth'(s)),
-        .table_i   (TrieTable),
-        .slot_bus_i((s <= SlotNearStages) ? slot_bus_near_i : slot_bus_far_i),
-        .state_i   (state[s]),
-        .state_o   (state[s+1]),
-        .rd_valid_o(stage_rd_valid[s]),
-        .rd_data_o (stage_rd_data[s])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .stage_i    (StageIndexWidth'(s)),
+        .table_i    (TrieTable),
+        .slot_i     (slot),
+        .slot_data_i(slot_data),
+        .state_i    (state[s]),
+        .state_o    (state[s+1]),
+        .rd_valid_o (stage_rd_valid[s]),
+        .rd_data_o  (stage_rd_data[s])
     );
   end
 
@@ -83,7 +133,8 @@ module cay_label_trie
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .table_i      (ResultTable),
-      .slot_bus_i   (slot_bus_far_i),
+      .slot_i       (slot_far_q),
+      .slot_data_i  (slot_far_data_q[TrieResultBits-1:0]),
       .ctl_i        (state[StageCount].flags.ctl),
       .hit_i        (state[StageCount].flags.hit),
       .take_i       (state[StageCount].flags.take),
@@ -106,8 +157,8 @@ module cay_label_trie
   end
 
   assign rd_valid_o = root_rd_valid || (|stage_rd_valid) || result_rd_valid;
-  assign rd_data_o = cay_rdata_t'(root_rd_data) | cay_rdata_t'(stage_rd_merged)
-                   | cay_rdata_t'(result_rd_data);
+  assign rd_data_o = TrieReadBits'(root_rd_data) | TrieReadBits'(stage_rd_merged)
+                   | TrieReadBits'(result_rd_data);
 
   `CAY_ASSERT_INIT(AddrBytesMatchStages_A, AddrWidth == 8 * StageCount)
   `CAY_ASSERT_INIT(RootFitsBus_A, TrieRootBits <= StagingBits)
@@ -116,7 +167,7 @@ module cay_label_trie
   `CAY_ASSERT(ReadDataQuiet_A, !rd_valid_o |-> rd_data_o == '0)
   `CAY_ASSERT(
       TrieSlotStage_A,
-      ctl_i.slot && (slot_bus_near_i.op != SlotIdle) && (slot_bus_near_i.table_id == TrieTable) |-> slot_bus_near_i.index[StageAddrWidth+:StageIndexWidth] != '0)
+      ctl_i.slot && (slot_near_q.op != SlotIdle) && (slot_near_q.table_id == TrieTable) |-> slot_near_q.index[StageAddrWidth+:StageIndexWidth] != '0)
   `CAY_ASSERT(LabelLength_A, label_o.len <= LabelLenWidth'(LabelWidth))
   `CAY_ASSERT(LabelZeroForBubbles_A, !$past(state[StageCount].flags.ctl.valid, 2)
                                      |-> (label_o == '0 && !epoch_fault_o))

@@ -10,10 +10,8 @@ module cay_trie_result
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  cay_table_e                           table_i,
-    // The slot bus is shared by every table, so some of its fields stay unread
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  cay_slot_bus_t                        slot_bus_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  cay_slot_ctl_t                        slot_i,
+    input  logic          [  TrieResultBits-1:0] slot_data_i,
     input  cay_pipe_ctl_t                        ctl_i,
     input  logic                                 hit_i,
     input  logic                                 take_i,
@@ -61,11 +59,11 @@ module cay_trie_result
   assign match_ptr = take_i ? match_sum : match_kept_i;
 
   // Read only for a key with a match, or for a slot
-  assign key_read = ctl_i.valid && hit_i;
-  assign slot_here = ctl_i.slot && (slot_bus_i.op != SlotIdle) && (slot_bus_i.table_id == table_i);
-  assign sram_ce = key_read || slot_here;
-  assign sram_we = slot_here && (slot_bus_i.op == SlotWrite);
-  assign sram_addr = slot_here ? slot_bus_i.index[EntryAddrWidth-1:0] : match_ptr[EntryAddrWidth-1:0];
+  assign key_read  = ctl_i.valid && hit_i;
+  assign slot_here = ctl_i.slot && (slot_i.op != SlotIdle) && (slot_i.table_id == table_i);
+  assign sram_ce   = key_read || slot_here;
+  assign sram_we   = slot_here && (slot_i.op == SlotWrite);
+  assign sram_addr = slot_here ? slot_i.index[EntryAddrWidth-1:0] : match_ptr[EntryAddrWidth-1:0];
 
   cay_sram_sp #(
       .Words(Results),
@@ -75,7 +73,7 @@ module cay_trie_result
       .ce_i   (sram_ce),
       .we_i   (sram_we),
       .addr_i (sram_addr),
-      .wdata_i(slot_bus_i.data[TrieResultBits-1:0]),
+      .wdata_i(slot_data_i),
       .rdata_o(entry)
   );
 
@@ -90,7 +88,7 @@ module cay_trie_result
       valid_q     <= ctl_i.valid;
       epoch_q     <= ctl_i.epoch;
       read_q      <= key_read;
-      slot_read_q <= slot_here && (slot_bus_i.op == SlotRead);
+      slot_read_q <= slot_here && (slot_i.op == SlotRead);
       fault_q     <= ctl_i.valid && fault_i;
     end
   end
@@ -124,13 +122,17 @@ module cay_trie_result
   assign rd_valid_o    = slot_read_q;
   assign rd_data_o     = slot_read_q ? entry : '0;
 
+  // Mark slot bits that no table here uses
+  logic unused_slot_bits;
+  assign unused_slot_bits = ^{slot_i.clear, slot_i.epoch};
+
   `CAY_ASSERT_INIT(ResultsFit_A, (Results >= 2) && (Results <= ResultEntries))
 
   `CAY_ASSERT(KeyOrSlot_A, !(ctl_i.valid && ctl_i.slot))
   `CAY_ASSERT(TableConstant_A, $stable(table_i))
   `CAY_ASSERT(CeOnlyMatchOrSlot_A, sram_ce |-> key_read || slot_here)
   `CAY_ASSERT(WriteOnlySlot_A, sram_we |-> slot_here)
-  `CAY_ASSERT(SlotIndexInRange_A, slot_here |-> 32'(slot_bus_i.index) < Results)
+  `CAY_ASSERT(SlotIndexInRange_A, slot_here |-> 32'(slot_i.index) < Results)
   `CAY_ASSERT(MatchInRange_A, key_read |-> 32'(match_ptr) < Results)
   `CAY_ASSERT(LabelLength_A, label_q.len <= LabelLenWidth'(LabelWidth))
   `CAY_ASSERT_KNOWN(CeKnown_A, sram_ce)

@@ -10,10 +10,8 @@ module cay_trie_root
     input  cay_table_e                       table_i,
     input  logic                             epoch_i,
     input  logic                             retire_i,
-    // The slot bus is shared by every table, so some of its fields stay unread
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  cay_slot_bus_t                    slot_bus_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  cay_slot_ctl_t                    slot_i,
+    input  logic          [TrieRootBits-1:0] slot_data_i,
     input  cay_pipe_ctl_t                    ctl_i,
     input  logic          [   AddrWidth-1:0] addr_i,
     output cay_walk_t                        state_o,
@@ -58,15 +56,15 @@ module cay_trie_root
   end
 
   // Slots act on the roots in the cycle a key would read them
-  assign slot_here  = ctl_q.slot && (slot_bus_i.op != SlotIdle) && (slot_bus_i.table_id == table_i);
-  assign slot_write = slot_here && (slot_bus_i.op == SlotWrite);
-  assign slot_read  = slot_here && (slot_bus_i.op == SlotRead);
+  assign slot_here  = ctl_q.slot && (slot_i.op != SlotIdle) && (slot_i.table_id == table_i);
+  assign slot_write = slot_here && (slot_i.op == SlotWrite);
+  assign slot_read  = slot_here && (slot_i.op == SlotRead);
 
   // Hold both roots, write the next copy, copy forward on retire
   always_comb begin
     root_d = root_q;
     if (slot_write) begin
-      root_d[slot_bus_i.epoch] = slot_bus_i.data[TrieRootBits-1:0];
+      root_d[slot_i.epoch] = slot_data_i;
     end else if (retire_i) begin
       root_d[!epoch_i] = root_q[epoch_i];
     end
@@ -81,7 +79,7 @@ module cay_trie_root
   end
 
   assign rd_valid_o = slot_read;
-  assign rd_data_o  = slot_read ? root_q[slot_bus_i.epoch] : '0;
+  assign rd_data_o  = slot_read ? root_q[slot_i.epoch] : '0;
 
   // Select the root of the key's epoch while the request is registered, from
   // the roots as they will stand in the decode cycle. This keeps the epoch
@@ -136,9 +134,13 @@ module cay_trie_root
       .state_o(state_o)
   );
 
+  // Mark slot bits that no table here uses
+  logic unused_slot_bits;
+  assign unused_slot_bits = slot_i.clear;
+
   `CAY_ASSERT(KeyOrSlot_A, !(ctl_q.valid && ctl_q.slot))
   `CAY_ASSERT(TableConstant_A, $stable(table_i))
-  `CAY_ASSERT(SlotIndexZero_A, slot_here |-> slot_bus_i.index == '0)
+  `CAY_ASSERT(SlotIndexZero_A, slot_here |-> slot_i.index == '0)
   `CAY_ASSERT(RetireNotWithWrite_A, !(retire_i && slot_write))
   `CAY_ASSERT(KeyRootSelected_A, key_root_q == root_q[ctl_q.epoch])
   `CAY_ASSERT(WalkOnlyForKeys_A, state_d.flags.walk |-> ctl_q.valid)

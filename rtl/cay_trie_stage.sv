@@ -11,10 +11,8 @@ module cay_trie_stage
     input  logic                                rst_ni,
     input  logic          [StageIndexWidth-1:0] stage_i,
     input  cay_table_e                          table_i,
-    // The slot bus is shared by every table, so some of its fields stay unread
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  cay_slot_bus_t                       slot_bus_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  cay_slot_ctl_t                       slot_i,
+    input  logic          [  TrieWordWidth-1:0] slot_data_i,
     input  cay_walk_t                           state_i,
     output cay_walk_t                           state_o,
     output logic                                rd_valid_o,
@@ -99,15 +97,15 @@ module cay_trie_stage
   // Enable the SRAM for a walk that targets this stage or for a slot
   assign key_read = state_i.flags.ctl.valid && state_i.flags.walk
                   && (state_i.data.target.stage == stage_i);
-  assign slot_here = state_i.flags.ctl.slot && (slot_bus_i.op != SlotIdle)
-                   && (slot_bus_i.table_id == table_i)
-                   && (slot_bus_i.index[SlotStageLsb+:StageIndexWidth] == stage_i);
+  assign slot_here = state_i.flags.ctl.slot && (slot_i.op != SlotIdle)
+                   && (slot_i.table_id == table_i)
+                   && (slot_i.index[SlotStageLsb+:StageIndexWidth] == stage_i);
   assign sram_ce = key_read || slot_here;
-  assign sram_we = slot_here && (slot_bus_i.op == SlotWrite);
+  assign sram_we = slot_here && (slot_i.op == SlotWrite);
 
   always_comb begin
     if (slot_here) begin
-      sram_addr = slot_bus_i.index[WordAddrWidth-1:0];
+      sram_addr = slot_i.index[WordAddrWidth-1:0];
     end else if (state_i.data.target.kind == ChildLeaf) begin
       sram_addr = child_index[RecordSelectWidth+:WordAddrWidth];
     end else begin
@@ -123,7 +121,7 @@ module cay_trie_stage
       .ce_i   (sram_ce),
       .we_i   (sram_we),
       .addr_i (sram_addr),
-      .wdata_i(slot_bus_i.data[TrieWordWidth-1:0]),
+      .wdata_i(slot_data_i),
       .rdata_o(sram_rdata)
   );
 
@@ -140,7 +138,7 @@ module cay_trie_stage
       ctl_q       <= state_i.flags.ctl;
       walk_q      <= state_i.flags.ctl.valid && state_i.flags.walk;
       read_q      <= key_read;
-      slot_read_q <= slot_here && (slot_bus_i.op == SlotRead);
+      slot_read_q <= slot_here && (slot_i.op == SlotRead);
       hit_q       <= state_i.flags.ctl.valid && state_i.flags.hit;
       fault_q     <= state_i.flags.ctl.valid && state_i.flags.fault;
     end
@@ -241,6 +239,12 @@ module cay_trie_stage
   assign rd_valid_o = slot_read_q;
   assign rd_data_o  = slot_read_q ? sram_rdata : '0;
 
+  // Mark slot bits that no table here uses
+  logic unused_slot_bits;
+  assign unused_slot_bits = ^{slot_i.clear,
+                              slot_i.epoch,
+                              slot_i.index[CmdIndexWidth-1:SlotStageLsb+StageIndexWidth]};
+
   `CAY_ASSERT_INIT(LastStageIsTop_A, StageCount == (1 << StageIndexWidth))
   `CAY_ASSERT_INIT(WordsFit_A, (Words >= 2) && (Words <= StageWords))
 
@@ -257,7 +261,7 @@ module cay_trie_stage
       TargetIncreases_A,
       state_d.flags.walk && node_read |-> child_ahead && (state_d.data.target.stage == external_chunk.stage))
   `CAY_ASSERT(TakeOnlyOnRead_A, state_d.flags.take |-> read_q && state_d.flags.hit)
-  `CAY_ASSERT(SlotWordInRange_A, slot_here |-> 32'(slot_bus_i.index[StageAddrWidth-1:0]) < Words)
+  `CAY_ASSERT(SlotWordInRange_A, slot_here |-> 32'(slot_i.index[StageAddrWidth-1:0]) < Words)
   `CAY_ASSERT(
       NodeIndexInRange_A,
       key_read && (state_i.data.target.kind == ChildNode) |-> child_index < LeafIndexWidth'(Words))

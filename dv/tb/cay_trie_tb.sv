@@ -26,51 +26,58 @@ module cay_trie_tb;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
+  logic test_en_i = 1'b0;
   logic epoch_i;
   logic retire_i;
   cay_pipe_ctl_t ctl_i;
   logic [1:0][AddrWidth-1:0] addr_i;
-  cay_slot_bus_t slot_bus_i;
+  logic slot_load_i;
+  cay_slot_ctl_t slot_ctl_i;
+  logic [TrieSlotBits-1:0] slot_data_i;
   cay_label_t [1:0] label_o;
   logic [1:0] rd_valid_o;
-  cay_rdata_t [1:0] rd_data_o;
+  logic [1:0][TrieReadBits-1:0] rd_data_o;
   logic [1:0] epoch_fault_o;
 
   always #1 clk_i = ~clk_i;
 
-  // Source and destination tries on one slot bus
+  // Source and destination tries, loaded from one engine
   cay_label_trie #(
       .Direction(1'b0)
   ) u_src (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .epoch_i        (epoch_i),
-      .ctl_i          (ctl_i),
-      .addr_i         (addr_i[0]),
-      .label_o        (label_o[0]),
-      .slot_bus_near_i(slot_bus_i),
-      .slot_bus_far_i (slot_bus_i),
-      .retire_i       (retire_i),
-      .rd_valid_o     (rd_valid_o[0]),
-      .rd_data_o      (rd_data_o[0]),
-      .epoch_fault_o  (epoch_fault_o[0])
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .test_en_i    (test_en_i),
+      .epoch_i      (epoch_i),
+      .ctl_i        (ctl_i),
+      .addr_i       (addr_i[0]),
+      .label_o      (label_o[0]),
+      .slot_load_i  (slot_load_i),
+      .slot_ctl_i   (slot_ctl_i),
+      .slot_data_i  (slot_data_i),
+      .retire_i     (retire_i),
+      .rd_valid_o   (rd_valid_o[0]),
+      .rd_data_o    (rd_data_o[0]),
+      .epoch_fault_o(epoch_fault_o[0])
   );
 
   cay_label_trie #(
       .Direction(1'b1)
   ) u_dst (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .epoch_i        (epoch_i),
-      .ctl_i          (ctl_i),
-      .addr_i         (addr_i[1]),
-      .label_o        (label_o[1]),
-      .slot_bus_near_i(slot_bus_i),
-      .slot_bus_far_i (slot_bus_i),
-      .retire_i       (retire_i),
-      .rd_valid_o     (rd_valid_o[1]),
-      .rd_data_o      (rd_data_o[1]),
-      .epoch_fault_o  (epoch_fault_o[1])
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .test_en_i    (test_en_i),
+      .epoch_i      (epoch_i),
+      .ctl_i        (ctl_i),
+      .addr_i       (addr_i[1]),
+      .label_o      (label_o[1]),
+      .slot_load_i  (slot_load_i),
+      .slot_ctl_i   (slot_ctl_i),
+      .slot_data_i  (slot_data_i),
+      .retire_i     (retire_i),
+      .rd_valid_o   (rd_valid_o[1]),
+      .rd_data_o    (rd_data_o[1]),
+      .epoch_fault_o(epoch_fault_o[1])
   );
 
   // Model and reference state
@@ -95,7 +102,7 @@ module cay_trie_tb;
   bit read_pending;
   bit [1:0] read_expected;
   bit [1:0] read_seen;
-  cay_rdata_t [1:0] read_data;
+  logic [1:0][TrieReadBits-1:0] read_data;
 
   // Results
   int unsigned errors;
@@ -219,7 +226,10 @@ module cay_trie_tb;
     end
   endtask
 
-  // Start, hold and end slots, then drive this cycle's key, marker or bubble
+  // Start, hold and end slots, then drive this cycle's key, marker or bubble.
+  // Slots follow the engine, which picks the next cycle's slot. The op goes out
+  // every cycle and the other fields only with a load. Between loads they carry
+  // noise that the slot registers must not take.
   task automatic drive_inputs();
     expect_t e = '0;
     bit want_key;
@@ -227,7 +237,14 @@ module cay_trie_tb;
     logic [1:0][AddrWidth-1:0] addr;
 
     retire_i = 1'b0;
+    slot_load_i = 1'b0;
+    slot_ctl_i.table_id = cay_table_e'($urandom_range(TableClass, TableCounter));
+    slot_ctl_i.clear = 1'($urandom_range(0, 1));
+    slot_ctl_i.epoch = 1'($urandom_range(0, 1));
+    slot_ctl_i.index = CmdIndexWidth'($urandom());
+    slot_data_i = random_slot_data();
     if (hold > 0) hold--;
+    slot_ctl_i.op = (hold > 0) ? current_op.op : SlotIdle;
     if (hold == 0) begin
       if (read_pending) begin
         for (int unsigned dir = 0; dir < 2; dir++) begin
@@ -236,28 +253,26 @@ module cay_trie_tb;
         end
         read_pending = 1'b0;
       end
-      slot_bus_i.op = SlotIdle;
-      slot_bus_i.table_id = cay_table_e'($urandom_range(TableClass, TableCounter));
-      slot_bus_i.clear = 1'($urandom_range(0, 1));
-      slot_bus_i.epoch = 1'($urandom_range(0, 1));
-      slot_bus_i.index = CmdIndexWidth'($urandom());
-      for (int w = 0; w < StagingBits / 32; w++) slot_bus_i.data[32*w+:32] = $urandom();
+
+      // Load an idle command now and then, as a FLIP does
+      slot_load_i = ($urandom_range(0, 7) == 0);
       if (slot_queue.size() > 0 && !slot_pause) begin
         current_op = slot_queue.pop_front();
         current_focus = focus_queue.pop_front();
-        slot_bus_i.op = current_op.op;
-        slot_bus_i.table_id = current_op.table_id;
-        slot_bus_i.clear = 1'b0;
-        slot_bus_i.epoch = current_op.epoch;
-        slot_bus_i.index = current_op.index;
-        slot_bus_i.data = current_op.data;
+        slot_load_i = 1'b1;
+        slot_ctl_i.op = current_op.op;
+        slot_ctl_i.table_id = current_op.table_id;
+        slot_ctl_i.clear = 1'b0;
+        slot_ctl_i.epoch = current_op.epoch;
+        slot_ctl_i.index = current_op.index;
+        slot_data_i = current_op.data;
         hold = SlotHoldCycles;
-        marker_cycle = cycle + AtTrie;
+        marker_cycle = cycle + 1 + AtTrie;
         if (current_op.op == SlotRead) begin
           read_pending = 1'b1;
           read_seen = '0;
           for (int unsigned dir = 0; dir < 2; dir++) begin
-            cay_rdata_t data;
+            logic [TrieReadBits-1:0] data;
             read_expected[dir] = shadow[dir].owns(current_op.table_id);
             void'(shadow[dir].read_data(current_op, data));
             read_data[dir] = data;
@@ -326,7 +341,7 @@ module cay_trie_tb;
     op.op = SlotWrite;
     op.table_id = dir ? TableDstRoot : TableSrcRoot;
     op.epoch = epoch;
-    op.data = StagingBits'(root);
+    op.data = TrieSlotBits'(root);
     return op;
   endfunction
 
@@ -341,7 +356,7 @@ module cay_trie_tb;
         if (shadow[0].owns(other.table_id) || shadow[1].owns(other.table_id))
           other.table_id = TableRule;
         other.index = CmdIndexWidth'($urandom_range(0, 2047));
-        other.data  = {StagingWords{$urandom()}};
+        other.data  = random_slot_data();
         queue_op(other);
       end
     end
@@ -382,6 +397,8 @@ module cay_trie_tb;
     shadow[1].clear_roots();
     ctl_i = '0;
     retire_i = 1'b0;
+    slot_load_i = 1'b0;
+    slot_ctl_i.op = SlotIdle;
     repeat (cycles) @(negedge clk_i);
     cycle += cycles + 1;
     rst_ni = 1'b1;
@@ -412,7 +429,9 @@ module cay_trie_tb;
     retire_i = 1'b0;
     ctl_i = '0;
     addr_i = '0;
-    slot_bus_i = '0;
+    slot_load_i = 1'b0;
+    slot_ctl_i = '0;
+    slot_data_i = '0;
     current_focus = '0;
     foreach (ring[i]) ring[i] = '0;
 
@@ -526,9 +545,9 @@ module cay_trie_tb;
         change.table_id = dir ? TableDstResult : TableSrcResult;
         change.index = CmdIndexWidth'(result);
         restore = change;
-        restore.data = StagingBits'(entry);
+        restore.data = TrieSlotBits'(entry);
         entry.half[focus.epoch] = random_label();
-        change.data = StagingBits'(entry);
+        change.data = TrieSlotBits'(entry);
       end else if ((kind == 1 || kind == 2) && path.size() > 0) begin
         visit_t v = path[$urandom_range(0, path.size()-1)];
         int unsigned word = v.leaf ? v.index / 4 : v.index;
@@ -537,7 +556,7 @@ module cay_trie_tb;
         change.table_id = dir ? TableDstTrie : TableSrcTrie;
         change.index = CmdIndexWidth'(key);
         restore = change;
-        restore.data = StagingBits'(content);
+        restore.data = TrieSlotBits'(content);
         if (kind == 2) begin
           content[TrieWordWidth-1] = !content[TrieWordWidth-1];
         end else if (v.leaf) begin
@@ -549,7 +568,7 @@ module cay_trie_tb;
           node.valid[focus.epoch] = 1'b0;
           content = node;
         end
-        change.data = StagingBits'(content);
+        change.data = TrieSlotBits'(content);
       end else begin
         cay_trie_root_t root = shadow[dir].root[focus.epoch];
         restore = root_op(dir, focus.epoch, root);
@@ -575,15 +594,15 @@ module cay_trie_tb;
         if (op.table_id == TableSrcResult || op.table_id == TableDstResult) begin
           cay_trie_result_t entry = op.data[TrieResultBits-1:0];
           entry.valid[drop] = 1'b0;
-          op.data = StagingBits'(entry);
+          op.data = TrieSlotBits'(entry);
         end else if (op.data[TrieWordWidth-1] == WordLeaf) begin
           cay_trie_leaf_word_t leaf_word = op.data[TrieWordWidth-1:0];
           leaf_word.record[$urandom_range(0, 3)].valid[drop] = 1'b0;
-          op.data = StagingBits'(leaf_word);
+          op.data = TrieSlotBits'(leaf_word);
         end else begin
           cay_trie_node_t node = op.data[TrieWordWidth-1:0];
           node.valid[drop] = 1'b0;
-          op.data = StagingBits'(node);
+          op.data = TrieSlotBits'(node);
         end
         queue_op(op);
       end

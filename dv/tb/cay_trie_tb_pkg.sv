@@ -14,13 +14,15 @@ package cay_trie_tb_pkg;
     cay_label_t [1:0]     label;
   } prefix_t;
 
-  // One table write or read on the slot bus
+  localparam int unsigned SlotDataWords = (TrieSlotBits + 31) / 32;
+
+  // One table write or read through the slot registers
   typedef struct packed {
     cay_slot_op_e             op;
     cay_table_e               table_id;
     logic                     epoch;
     logic [CmdIndexWidth-1:0] index;
-    logic [StagingBits-1:0]   data;
+    logic [TrieSlotBits-1:0]  data;
   } slot_op_t;
 
   // One entry visited by a walk
@@ -32,6 +34,12 @@ package cay_trie_tb_pkg;
 
   function automatic logic [127:0] random_addr();
     return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  function automatic logic [TrieSlotBits-1:0] random_slot_data();
+    logic [32*SlotDataWords-1:0] words;
+    for (int unsigned w = 0; w < SlotDataWords; w++) words[32*w+:32] = $urandom();
+    return TrieSlotBits'(words);
   endfunction
 
   function automatic logic [AddrWidth-1:0] prefix_mask(int unsigned len);
@@ -162,18 +170,18 @@ package cay_trie_tb_pkg;
     endfunction
 
     // Expected read data, or zero for an entry never written
-    function bit read_data(slot_op_t op, output cay_rdata_t data);
+    function bit read_data(slot_op_t op, output logic [TrieReadBits-1:0] data);
       data = '0;
       if (op.table_id == root_table) begin
-        data = cay_rdata_t'(root[op.epoch]);
+        data = TrieReadBits'(root[op.epoch]);
         return 1'b1;
       end
       if (op.table_id == trie_table && words.exists(int'(op.index))) begin
-        data = cay_rdata_t'(words[int'(op.index)]);
+        data = TrieReadBits'(words[int'(op.index)]);
         return 1'b1;
       end
       if (op.table_id == result_table && results.exists(int'(op.index))) begin
-        data = cay_rdata_t'(results[int'(op.index)]);
+        data = TrieReadBits'(results[int'(op.index)]);
         return 1'b1;
       end
       return 1'b0;
@@ -334,7 +342,7 @@ package cay_trie_tb_pkg;
       op.op = SlotWrite;
       op.table_id = result_table;
       op.index = CmdIndexWidth'(index);
-      op.data = StagingBits'(entry);
+      op.data = TrieSlotBits'(entry);
       writes.push_back(op);
     endfunction
 
@@ -473,7 +481,7 @@ package cay_trie_tb_pkg;
         op.op = SlotWrite;
         op.table_id = trie_table;
         op.index = CmdIndexWidth'(job.stage * StageWords + job.index);
-        op.data = StagingBits'(node);
+        op.data = TrieSlotBits'(node);
         writes.push_back(op);
       end
     endfunction
@@ -490,6 +498,8 @@ package cay_trie_tb_pkg;
         for (int w = 0; w < TrieWordWidth / 32; w++) word[32*w+:32] = $urandom();
         leaf_word = word;
         leaf_word.word_kind = WordLeaf;
+        // Leave unused records invalid, because a stale parent can reach them
+        foreach (leaf_word.record[r]) leaf_word.record[r].valid = '0;
         leaf_words[key] = leaf_word;
       end
       leaf_word = leaf_words[key];
@@ -561,10 +571,30 @@ package cay_trie_tb_pkg;
         op.op = SlotWrite;
         op.table_id = trie_table;
         op.index = CmdIndexWidth'((key / WordKeyStride) * StageWords + key % WordKeyStride);
-        op.data = StagingBits'(leaf_words[key]);
+        op.data = TrieSlotBits'(leaf_words[key]);
         writes.push_back(op);
       end
+      order_writes();
       return !failed;
+    endfunction
+
+    // Write results first, then leaf words, then nodes from the last built up.
+    // A parent is then written after its children, so that a key walking an
+    // image that is being written over never reaches an entry not yet written.
+    function void order_writes();
+      slot_op_t ordered[$];
+      foreach (writes[i]) begin
+        if (writes[i].table_id == result_table) ordered.push_back(writes[i]);
+      end
+      foreach (writes[i]) begin
+        if (writes[i].table_id == trie_table && writes[i].data[TrieWordWidth-1] == WordLeaf)
+          ordered.push_back(writes[i]);
+      end
+      for (int i = writes.size() - 1; i >= 0; i--) begin
+        if (writes[i].table_id == trie_table && writes[i].data[TrieWordWidth-1] == WordNode)
+          ordered.push_back(writes[i]);
+      end
+      writes = ordered;
     endfunction
   endclass
 
