@@ -54,62 +54,62 @@ module cay_acl
 );
 
   // Control between engine, window and pipeline
-  logic                              epoch;
-  logic                              retire;
-  logic                              init_done;
-  logic                              slot_req;
-  logic                              slot_grant;
-  logic                              slot_load;
-  cay_slot_ctl_t                     slot_ctl;
-  logic           [SlotDataBits-1:0] slot_data;
-  logic                              key_accept;
-  logic                              key_accept_epoch;
-  logic                              result_fire;
+  logic                                  epoch;
+  logic                                  retire;
+  logic                                  init_done;
+  logic                                  slot_req;
+  logic                                  slot_grant;
+  logic                                  slot_load;
+  cay_slot_ctl_t                         slot_ctl;
+  logic           [    SlotDataBits-1:0] slot_data;
+  logic                                  key_accept;
+  logic                                  key_accept_epoch;
+  logic                                  result_fire;
 
   // Command path
-  logic                              cmd_valid;
-  logic                              cmd_ready;
-  cay_cmd_entry_t                    cmd;
-  logic                              halt;
-  logic                              flush;
-  logic                              err_invalid;
-  logic                              err_range;
-  logic                              err_discarded;
-  logic                              engine_busy;
-  logic                              drain_pending;
+  logic                                  cmd_valid;
+  logic                                  cmd_ready;
+  cay_cmd_entry_t                        cmd;
+  logic                                  halt;
+  logic                                  flush;
+  logic                                  err_invalid;
+  logic                                  err_range;
+  logic                                  err_discarded;
+  logic                                  engine_busy;
+  logic                                  drain_pending;
 
   // Pipeline between units
   // Without the source trie or the ranges some of these bits have no reader
   /* verilator lint_off UNUSEDSIGNAL */
-  cay_trie_req_t                     trie_req;
-  cay_range_req_t                    range_req;
+  cay_trie_req_t                         trie_req;
+  cay_range_req_t                        range_req;
   /* verilator lint_on UNUSEDSIGNAL */
-  cay_side_t                         side;
-  cay_label_t                        src_label;
-  cay_label_t                        dst_label;
-  logic           [  RangeCount-1:0] src_range;
-  logic           [  RangeCount-1:0] dst_range;
-  cay_match_t                        match;
-  logic                              lookup;
-  logic           [BankIndexWidth:0] lookup_banks;
+  cay_side_t                             side;
+  cay_label_t                            src_label;
+  cay_label_t                            dst_label;
+  logic           [      RangeCount-1:0] src_range;
+  logic           [      RangeCount-1:0] dst_range;
+  cay_match_t                            match;
+  logic                                  lookup;
+  logic           [    BankIndexWidth:0] lookup_banks;
 
   // Read-back and fault returns
-  logic                              frontend_rd_valid;
-  logic [FrontEndReadBits-1:0]       frontend_rd_data;
-  logic                              src_trie_rd_valid;
-  logic [TrieReadBits-1:0]           src_trie_rd_data;
-  logic                              dst_trie_rd_valid;
-  logic [TrieReadBits-1:0]           dst_trie_rd_data;
-  logic                              range_rd_valid;
-  logic [RangeReadBits-1:0]          range_rd_data;
-  logic                              array_rd_valid;
-  logic [ArrayReadBits-1:0]          array_rd_data;
-  logic                              resolve_rd_valid;
-  logic [ResolveReadBits-1:0]        resolve_rd_data;
-  logic                              rd_valid;
-  logic [ReadBits-1:0]               rd_data;
-  logic                              src_epoch_fault;
-  logic                              dst_epoch_fault;
+  logic                                  frontend_rd_valid;
+  logic           [FrontEndReadBits-1:0] frontend_rd_data;
+  logic                                  src_trie_rd_valid;
+  logic           [    TrieReadBits-1:0] src_trie_rd_data;
+  logic                                  dst_trie_rd_valid;
+  logic           [    TrieReadBits-1:0] dst_trie_rd_data;
+  logic                                  range_rd_valid;
+  logic           [   RangeReadBits-1:0] range_rd_data;
+  logic                                  array_rd_valid;
+  logic           [   ArrayReadBits-1:0] array_rd_data;
+  logic                                  resolve_rd_valid;
+  logic           [ ResolveReadBits-1:0] resolve_rd_data;
+  logic                                  rd_valid;
+  logic           [        ReadBits-1:0] rd_data;
+  logic                                  src_epoch_fault;
+  logic                                  dst_epoch_fault;
 
   assign result_fire = result_valid_o && result_ready_i;
 
@@ -146,20 +146,20 @@ module cay_acl
         .Words    (TrieWords),
         .Results  (TrieResults)
     ) u_src_trie (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .test_en_i      (test_en_i),
-        .epoch_i        (epoch),
-        .ctl_i          (trie_req.ctl),
-        .addr_i         (trie_req.src_addr),
-        .label_o        (src_label),
-        .slot_load_i    (slot_load),
-        .slot_ctl_i     (slot_ctl),
-        .slot_data_i    (slot_data[TrieSlotBits-1:0]),
-        .retire_i       (retire),
-        .rd_valid_o     (src_trie_rd_valid),
-        .rd_data_o      (src_trie_rd_data),
-        .epoch_fault_o  (src_epoch_fault)
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .test_en_i    (test_en_i),
+        .epoch_i      (epoch),
+        .ctl_i        (trie_req.ctl),
+        .addr_i       (trie_req.src_addr),
+        .label_o      (src_label),
+        .slot_load_i  (slot_load),
+        .slot_ctl_i   (slot_ctl),
+        .slot_data_i  (slot_data[TrieSlotBits-1:0]),
+        .retire_i     (retire),
+        .rd_valid_o   (src_trie_rd_valid),
+        .rd_data_o    (src_trie_rd_data),
+        .epoch_fault_o(src_epoch_fault)
     );
   end else begin : gen_no_src_trie
     assign src_label         = '0;
@@ -174,20 +174,20 @@ module cay_acl
       .Words    (TrieWords),
       .Results  (TrieResults)
   ) u_dst_trie (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .test_en_i      (test_en_i),
-      .epoch_i        (epoch),
-      .ctl_i          (trie_req.ctl),
-      .addr_i         (trie_req.dst_addr),
-      .label_o        (dst_label),
-      .slot_load_i    (slot_load),
-      .slot_ctl_i     (slot_ctl),
-      .slot_data_i    (slot_data[TrieSlotBits-1:0]),
-      .retire_i       (retire),
-      .rd_valid_o     (dst_trie_rd_valid),
-      .rd_data_o      (dst_trie_rd_data),
-      .epoch_fault_o  (dst_epoch_fault)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .test_en_i    (test_en_i),
+      .epoch_i      (epoch),
+      .ctl_i        (trie_req.ctl),
+      .addr_i       (trie_req.dst_addr),
+      .label_o      (dst_label),
+      .slot_load_i  (slot_load),
+      .slot_ctl_i   (slot_ctl),
+      .slot_data_i  (slot_data[TrieSlotBits-1:0]),
+      .retire_i     (retire),
+      .rd_valid_o   (dst_trie_rd_valid),
+      .rd_data_o    (dst_trie_rd_data),
+      .epoch_fault_o(dst_epoch_fault)
   );
 
   // Port range encoder
@@ -351,37 +351,44 @@ module cay_acl
 `ifndef SYNTHESIS
   // Check every slot register against the destination trie's near copy. Each
   // group loads its own copy from the same engine signals in the same cycle.
-  cay_slot_ctl_t                   slot_reference;
+  cay_slot_ctl_t                    slot_reference;
   logic          [SlotDataBits-1:0] slot_reference_data;
-  logic                            slot_held;
+  logic                             slot_held;
 
   assign slot_reference      = u_dst_trie.u_slot_near.ctl_o;
   assign slot_reference_data = SlotDataBits'(u_dst_trie.u_slot_near.data_o);
   assign slot_held           = slot_reference.op != SlotIdle;
 
-  `CAY_ASSERT(SlotHeldStable_A, slot_held |=> !slot_held || $stable(slot_reference)
-                                && $stable(slot_reference_data))
+  `CAY_ASSERT(SlotHeldStable_A, slot_held |=> !slot_held || $stable(slot_reference) && $stable
+                                (slot_reference_data))
   `CAY_ASSERT(SlotEpochNext_A, slot_held |-> slot_reference.epoch == !epoch)
-  `CAY_ASSERT(SlotDstFarAgrees_A, (u_dst_trie.u_slot_far.ctl_o == slot_reference)
-              && (u_dst_trie.u_slot_far.data_o == slot_reference_data[TrieFarSlotBits-1:0]))
-  `CAY_ASSERT(SlotFrontEndAgrees_A, (u_frontend.u_slot.ctl_o == slot_reference)
-              && (u_frontend.u_slot.data_o == slot_reference_data[FrontEndSlotBits-1:0]))
-  `CAY_ASSERT(SlotArrayAgrees_A, (u_array.u_slot.ctl_o == slot_reference)
-              && (u_array.u_slot.data_o == slot_reference_data[ArraySlotBits-1:0]))
-  `CAY_ASSERT(SlotResolveAgrees_A, (u_resolve.u_slot.ctl_o == slot_reference)
-              && (u_resolve.u_slot.data_o == slot_reference_data[ResolveSlotBits-1:0]))
+  `CAY_ASSERT(
+      SlotDstFarAgrees_A,
+      (u_dst_trie.u_slot_far.ctl_o == slot_reference) && (u_dst_trie.u_slot_far.data_o == slot_reference_data[TrieFarSlotBits-1:0]))
+  `CAY_ASSERT(
+      SlotFrontEndAgrees_A,
+      (u_frontend.u_slot.ctl_o == slot_reference) && (u_frontend.u_slot.data_o == slot_reference_data[FrontEndSlotBits-1:0]))
+  `CAY_ASSERT(
+      SlotArrayAgrees_A,
+      (u_array.u_slot.ctl_o == slot_reference) && (u_array.u_slot.data_o == slot_reference_data[ArraySlotBits-1:0]))
+  `CAY_ASSERT(
+      SlotResolveAgrees_A,
+      (u_resolve.u_slot.ctl_o == slot_reference) && (u_resolve.u_slot.data_o == slot_reference_data[ResolveSlotBits-1:0]))
 
   if (SrcTrieEn) begin : gen_src_slot_check
-    `CAY_ASSERT(SlotSrcNearAgrees_A, (gen_src_trie.u_src_trie.u_slot_near.ctl_o == slot_reference)
+    `CAY_ASSERT(SlotSrcNearAgrees_A,
+                (gen_src_trie.u_src_trie.u_slot_near.ctl_o == slot_reference)
                 && (gen_src_trie.u_src_trie.u_slot_near.data_o
                     == slot_reference_data[TrieNearSlotBits-1:0]))
-    `CAY_ASSERT(SlotSrcFarAgrees_A, (gen_src_trie.u_src_trie.u_slot_far.ctl_o == slot_reference)
+    `CAY_ASSERT(SlotSrcFarAgrees_A,
+                (gen_src_trie.u_src_trie.u_slot_far.ctl_o == slot_reference)
                 && (gen_src_trie.u_src_trie.u_slot_far.data_o
                     == slot_reference_data[TrieFarSlotBits-1:0]))
   end
 
   if (PortRangeEn) begin : gen_range_slot_check
-    `CAY_ASSERT(SlotRangeAgrees_A, (gen_range.u_range.u_slot.ctl_o == slot_reference)
+    `CAY_ASSERT(SlotRangeAgrees_A,
+                (gen_range.u_range.u_slot.ctl_o == slot_reference)
                 && (gen_range.u_range.u_slot.data_o == slot_reference_data[RangeSlotBits-1:0]))
   end
 `endif

@@ -401,21 +401,21 @@ package cay_acl_pkg;
   localparam int unsigned TrieSlotBits = max_bits(TrieNearSlotBits, TrieFarSlotBits);
   localparam int unsigned ArraySlotBits = RuleWriteBits;
   localparam int unsigned ResolveSlotBits = ActionWidth;
+  localparam int unsigned SlotKeyBits = max_bits(FrontEndSlotBits, RangeSlotBits);
+  localparam int unsigned SlotRuleBits = max_bits(ArraySlotBits, ResolveSlotBits);
   localparam int unsigned SlotDataBits = max_bits(
-      max_bits(max_bits(FrontEndSlotBits, RangeSlotBits), TrieSlotBits),
-      max_bits(ArraySlotBits, ResolveSlotBits)
+      max_bits(SlotKeyBits, TrieSlotBits), SlotRuleBits
   );
 
   // Read-back bits of each unit, as wide as its widest read image
   localparam int unsigned FrontEndReadBits = max_bits(ClassEntryBits, BankCount);
   localparam int unsigned RangeReadBits = RangeBits;
-  localparam int unsigned TrieReadBits = max_bits(max_bits(TrieRootBits, TrieWordWidth),
-                                                  TrieResultBits);
+  localparam int unsigned TrieTableReadBits = max_bits(TrieRootBits, TrieWordWidth);
+  localparam int unsigned TrieReadBits = max_bits(TrieTableReadBits, TrieResultBits);
   localparam int unsigned ArrayReadBits = RuleValidBits;
   localparam int unsigned ResolveReadBits = max_bits(ActionWidth, CounterWidth);
-  localparam int unsigned ReadBits = max_bits(
-      max_bits(max_bits(FrontEndReadBits, RangeReadBits), TrieReadBits),
-      max_bits(ArrayReadBits, ResolveReadBits)
-  );
+  localparam int unsigned KeyReadBits = max_bits(FrontEndReadBits, RangeReadBits);
+  localparam int unsigned RuleReadBits = max_bits(ArrayReadBits, ResolveReadBits);
+  localparam int unsigned ReadBits = max_bits(max_bits(KeyReadBits, TrieReadBits), RuleReadBits);
 
 endpackage

@@ -12,22 +12,22 @@ module cay_slot_reg
     input logic test_en_i,
 
     // From the update engine, in the cycle a command is popped
-    input logic                load_i,
-    input cay_slot_ctl_t       ctl_i,
-    input logic [DataBits-1:0] data_i,
+    input logic                         load_i,
+    input cay_slot_ctl_t                ctl_i,
+    input logic          [DataBits-1:0] data_i,
 
     // Held slot, beside the tables of this group
-    output cay_slot_ctl_t       ctl_o,
-    output logic [DataBits-1:0] data_o
+    output cay_slot_ctl_t                ctl_o,
+    output logic          [DataBits-1:0] data_o
 );
 
-  logic                     load_clk;
-  cay_slot_op_e             op_q;
-  cay_table_e               table_q;
-  logic                     clear_q;
-  logic                     epoch_q;
-  logic [CmdIndexWidth-1:0] index_q;
-  logic [     DataBits-1:0] data_q;
+  logic                             load_clk;
+  cay_slot_op_e                     op_q;
+  cay_table_e                       table_q;
+  logic                             clear_q;
+  logic                             epoch_q;
+  logic         [CmdIndexWidth-1:0] index_q;
+  logic         [     DataBits-1:0] data_q;
 
   // Gate the held fields instead of a hold mux
   cay_clock_gate u_gate (
@@ -37,7 +37,9 @@ module cay_slot_reg
       .clk_o    (load_clk)
   );
 
-  // Load target, index and data with each command
+  // Load target, index and data with each command. Keep every copy, or
+  // synthesis merges the copies of one unit back into one register.
+  (* keep *)
   always_ff @(posedge load_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       table_q <= TableClass;
@@ -55,6 +57,7 @@ module cay_slot_reg
   end
 
   // Follow the engine's operation every cycle
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       op_q <= SlotIdle;
@@ -72,9 +75,11 @@ module cay_slot_reg
 
   // Check loads and holds
   `CAY_ASSERT_KNOWN(LoadKnown_A, load_i)
-  `CAY_ASSERT(LoadTakesCommand_A, load_i |=> (ctl_o.table_id == $past(ctl_i.table_id))
-              && (ctl_o.index == $past(ctl_i.index)) && (data_o == $past(data_i)))
-  `CAY_ASSERT(HeldWithoutLoad_A, !load_i && !test_en_i |=> $stable({table_q, clear_q, epoch_q, index_q, data_q}))
+  `CAY_ASSERT(LoadTakesCommand_A, load_i |=> (ctl_o.table_id == $past(ctl_i.table_id)
+                                  ) && (ctl_o.index == $past(ctl_i.index)) && (data_o == $past
+                                  (data_i)))
+  `CAY_ASSERT(HeldWithoutLoad_A, !load_i && !test_en_i |=> $stable({table_q, clear_q, epoch_q,
+                                                                    index_q, data_q}))
   `CAY_ASSERT(StartOnlyWithLoad_A, (op_q == SlotIdle) && (ctl_i.op != SlotIdle) |-> load_i)
 
 endmodule
