@@ -199,3 +199,73 @@ reviewed in the same way, from the requirements and the changed plan only.
        assembly step and selects its own 128-to-1 at the compare step. The
        array registers the 16 bank results and selects one a cycle later.
      - ``match_unit`` (valid-bit reads at random indices)
+
+Slot registers in the units
+---------------------------
+
+The slot bus register was moved from the update engine into the units that
+own the tables. Each table group (key front end, port ranges, the near and far
+half of each trie, array, resolve) holds its own clock-gated copy, loaded from
+the engine's staging register by the engine's load enable in the cycle that a
+command is popped. Each unit takes the slot control and only the data bits of
+its own tables, and returns read-back data only as wide as its widest table
+image. The register window, not the engine, now holds the read-back register.
+Key latency, slot timing and the register map are unchanged. The change was
+reviewed in the same way, from the requirements and the changed plan only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R20
+     - A WRITE to stage 3 is popped while one copy loads a cycle later than
+       the others (for example through a pipeline register added to shorten
+       the wire). For that cycle the copy still holds the previous target,
+       so one table sees the old slot while the others see the new one.
+     - serious
+     - Every copy is loaded by the same enable from the same engine signals
+       in the same cycle, with no register between. The top checks that every
+       copy equals the destination trie's near copy in every cycle.
+     - Assertions ``Slot*Agrees_A``, ``SlotHeldStable_A`` and
+       ``SlotEpochNext_A`` (top), in every top-level test
+   * - R21
+     - The two copies of one trie have the same inputs. Synthesis flattens a
+       small module into its owner and merges flops with equal inputs, so
+       the near and far copies become one register again and each data bit
+       drives both halves, the fan-out that the copies removed.
+     - minor
+     - The copy registers carry the ``keep`` attribute.
+     - ``make synth``, nets over 64 loads
+   * - R22
+     - A READ returns its data in cycle t while the host reads READBACK in
+       cycle t+1. With the read-back register moved to the window, a capture
+       one cycle later would return stale data, and an earlier valid bit
+       would let software read a word before it is written.
+     - minor
+     - The window captures the data in cycle t and sets read-back valid from
+       a register of the return, exactly as the engine did.
+     - ``engine_unit`` (window read-back model), ``acl_axi_readback_meet``
+   * - R23
+     - The load enable and the next operation now leave the engine as
+       combinational signals that reach clock gates and op registers in eight
+       places, from the AXI write inputs through the STATUS clear (flush) and
+       the command decode. On the die this path is longer than the old one,
+       which ended in the engine.
+     - minor
+     - None in the RTL. Cycle timing must not change, so no register is
+       added. The path is timed as input to register by ``make synth`` and
+       must be checked again in a layout of the whole block.
+     - ``make synth`` input to register slack
+   * - R24
+     - ``test_en_i`` is high while a WRITE is held and a DATA command is at
+       the FIFO head. Every copy's gate is open, so the held target and data
+       follow the engine's inputs in every cycle.
+     - none
+     - Not a fault. ``test_en_i`` opens every clock gate for scan and must
+       be low in operation, as before the change.
+     - ``match_unit`` (clock gates forced open)

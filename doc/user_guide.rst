@@ -26,7 +26,7 @@ Units
                                                                                |
    result_o <- [result queue] <- [action SRAM, counters] <- [priority encoders]
 
-   AXI4-Lite -> [register window, command FIFO] -> [update engine] -> slot bus to every table
+   AXI4-Lite -> [register window, command FIFO] -> [update engine] -> slot register of every table group
 
 .. list-table::
    :header-rows: 1
@@ -66,6 +66,36 @@ Shared code is the package ``cay_acl_pkg`` (widths, structures, step latencies)
 and the wrappers ``cay_sram_sp``, ``cay_sram_1r1w``, ``cay_clock_gate``,
 ``cay_fifo`` and ``cay_delay_line``. The SRAM wrappers map to ASAP7 fakeram7
 and fakeregfile macros for synthesis.
+
+The update engine does not drive the tables from a register of its own. It
+sends its staging register, the slot control and a load enable, and each group
+of tables (front end, ranges, the near and far half of each trie, array,
+resolve) holds its own clock-gated slot register (``cay_slot_reg``) beside its
+tables, loaded in the same cycle as every other copy. Each unit takes only the
+data bits of its own tables and returns read-back data only as wide as its
+widest table image, and the register window holds the read-back register.
+
+.. list-table:: Slot data and read-back widths
+   :header-rows: 1
+
+   * - Unit
+     - Slot data bits
+     - Read-back bits
+   * - Key front end
+     - 53 (``FrontEndSlotBits``)
+     - 53 (``FrontEndReadBits``)
+   * - Port range encoder
+     - 32 (``RangeSlotBits``)
+     - 32 (``RangeReadBits``)
+   * - Label trie
+     - 1,040 (``TrieSlotBits``), 1,040 near and 1,024 far
+     - 1,040 (``TrieReadBits``)
+   * - Ternary match array
+     - 241 (``ArraySlotBits``)
+     - 2 (``ArrayReadBits``)
+   * - Priority resolve and action
+     - 64 (``ResolveSlotBits``)
+     - 64 (``ResolveReadBits``)
 
 Pipeline
 --------

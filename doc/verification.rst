@@ -758,42 +758,47 @@ numbers removed, with the worst path through the largest net of each group.
 A net on a path with less than 222 ps of slack before placement (10 % of the
 clock period) is fixed in the RTL.
 
-The update engine drives seven copies of the slot bus, one for each group of
-tables. With a single register, each data bit drove 173 loads and ``make
-synth`` showed the path from it 4,036 ps short. Each copy is a register
-behind its own clock gate, opened only when a command is taken, with no hold
-mux, and carries only the data bits that its tables take. The assertions ``CopyControlAgrees_A`` and
-``CopyDataAgrees_A`` check in every simulation that the copies hold the same
-bus, and the ``keep`` attribute on their processes stops synthesis from merging
-them. Synthesis does merge their seven identical clock gates into one.
+Each group of tables holds its own copy of the slot register (``cay_slot_reg``)
+inside the unit that owns the tables. With a single register in the update
+engine, each data bit drove 173 loads and ``make synth`` showed the path from
+it 4,036 ps short. Every copy is loaded from the engine's staging register by
+the engine's load enable, behind its own clock gate and with no hold mux, and
+carries only the data bits that its tables take. The top's assertions
+``Slot*Agrees_A`` check in every top-level test that each copy holds the
+destination trie's near copy, and the ``keep`` attribute on the copy
+registers stops synthesis from merging the two copies of one trie.
 
-.. list-table:: Slot bus copies
+.. list-table:: Slot register copies
    :header-rows: 1
 
    * - Copy
      - Tables
      - Data bits
      - Loads per data bit, counted from the RTL
-   * - Source near, destination near
+   * - ``u_slot_near`` of each trie
      - Trie root and stages 1 to 8
      - 1,040
      - 34 (four macros per stage, two root copies)
-   * - Source far, destination far
+   * - ``u_slot_far`` of each trie
      - Trie stages 9 to 15 and result table
-     - 1,040
+     - 1,024
      - 36 (four macros per stage, eight result macros)
-   * - Front end
+   * - ``u_slot`` of the key front end
      - Class table and default mask
      - 53
      - 34
-   * - Ranges
+   * - ``u_slot`` of the port range encoder
      - Source and destination port ranges
      - 32
      - 32
-   * - Match
-     - Bank update registers, action table, default action
+   * - ``u_slot`` of the array
+     - Bank update registers
      - 241
-     - 34
+     - 16 or fewer
+   * - ``u_slot`` of the resolve
+     - Action table and default action
+     - 64
+     - 4
 
 The nets over 64 loads are listed below. No slot bus copy appears in the list.
 None of them lies on a path with less than 222 ps of slack, so no other change
@@ -1030,12 +1035,62 @@ trie stage and the trie result table are laid out with one row of macros
 instead of four or eight, because only the row select differs, and the rule
 bank with 8 of its 128 entries, which are all alike.
 
-Most units have far more pins than cells. The slot bus alone is 1,081 bits,
-and the trie and resolve units also return 1,024 to 1,056 bits of read data.
-On a die sized by utilization the pin placer packs such pins at its limit of
-one per two tracks, so these units are given a die by ``DIE_AREA`` with at
-least 0.22 um of edge per pin and place pins at least three tracks apart. The
-macros of the trie units are placed by ``syn/macro_columns.tcl`` in two
+Each unit takes the slot control (25 bits) and only the data bits of its own
+tables, and returns read-back data only as wide as its widest table image.
+Before this, every unit took the whole 1,081-bit slot bus and returned a
+1,056-bit read-back bus, and the update engine drove seven copies of the bus.
+Pin counts are the sums of the port bits of each module, from Yosys
+(``read_slang`` and ``write_json``) on the RTL before and after.
+
+.. list-table:: Unit pins
+   :header-rows: 1
+
+   * - Unit
+     - Pins before
+     - Pins after
+   * - ``cay_key_frontend``
+     - 2,879
+     - 875
+   * - ``cay_port_range``
+     - 2,193
+     - 147
+   * - ``cay_label_trie``
+     - 3,380
+     - 2,269
+   * - ``cay_trie_root``
+     - 2,520
+     - 2,504
+   * - ``cay_trie_stage``
+     - 2,633
+     - 2,601
+   * - ``cay_trie_result``
+     - 1,240
+     - 236
+   * - ``cay_tcam_array``
+     - 4,381
+     - 2,513
+   * - ``cay_tcam_bank``
+     - 553
+     - 553
+   * - ``cay_resolve``
+     - 4,305
+     - 2,323
+   * - ``cay_update_engine``
+     - 9,740
+     - 1,125
+   * - ``cay_reg_window``
+     - 1,229
+     - 1,213
+
+The trie root and stage still carry 1,024 or 1,040 bits each way, because
+they write and read back whole trie words, and the array and the resolve
+carry the 2,067-bit match word between them. Each die is sized for its cells
+at about 40 % to 50 % utilization where its pins allow, because detailed
+routing holds the row power vias of the whole die in its region query, so its
+memory and run time grow with die area rather than with cells. A die that its
+pins force larger leaves at least 0.22 um of edge per pin, and pins are placed
+at least three tracks apart. ``syn/units.mk`` gives the reason for each die.
+The macros of the trie units are placed by ``syn/macro_columns.tcl`` in two
 columns at the left and right sides, the left column mirrored, so that the
 pin edges of all macros face the logic between the columns, with 12 um to the
 die edge and between macros and no cell rows within 8 um of a macro.

@@ -1,29 +1,27 @@
 # Layout settings of each unit
 
 # Die size and pins
-# Most units carry the 1,081-bit slot bus or a read-back bus, so they have far
-# more pins than their cells need edge for. At the default spacing of two
-# tracks the pin placer packs such pins side by side wherever their loads are,
-# which left no horizontal routing at the die edge of the first trie stage
-# layout. These units therefore place pins at least three M4 or M5 tracks
-# (0.144 um) apart, and DIE_AREA and CORE_AREA give them at least 0.22 um of
+# Each die is sized for its cells at about 40 % to 50 % utilization, because
+# the row power vias that detailed routing holds in its region query grow with
+# die area, not with cells. A die that its pins force larger than that says so
+# below. Units with many pins place them at least three M4 or M5 tracks
+# (0.144 um) apart, and a die given by DIE_AREA leaves at least 0.22 um of
 # edge per pin, so that a third of the pin positions stay free. The floorplan
 # takes either an area or a utilization, never both.
 CAY_SPREAD_PINS = -min_distance 3 -min_distance_in_tracks
 
 ifeq ($(DESIGN_NAME),cay_trie_stage)
-  # One row of four 256 x 256 macros instead of four rows, with the same logic
-  # but the row select. The macro placer put the four macros in a row on the
-  # die edge, two of them with their pin edges 4 um from a neighbour's back,
-  # and global routing overflowed beside the pin edges. Two columns of two
-  # macros are placed at the left and right sides instead, pins facing the
-  # logic between them, 12 um from the die edge and from each other, and no
-  # cell rows within 8 um of a macro, so that the 525 pins of each macro have
-  # a routing channel of their own. 2,635 pins.
-  export VERILOG_TOP_PARAMS ?= Words 256
+  # 64 of the 1,024 words, on four 64 x 256 macros instead of sixteen 256 x
+  # 256 macros, with the same logic but the row select. The 2,601 pins
+  # (1,024 slot data bits in, 1,024 read-back bits out, two walk states) need
+  # 572 um of edge, so the die is 144 um square, about 40 % with the macros.
+  # Two columns of two macros are placed at the left and right sides, pins
+  # facing the logic between them, 12 um from the die edge and from each
+  # other, and no cell rows within 8 um of a macro.
+  export VERILOG_TOP_PARAMS ?= Words 64
   export CORE_UTILIZATION =
-  export DIE_AREA = 0 0 230 206
-  export CORE_AREA = 1 1 229 205
+  export DIE_AREA = 0 0 144 144
+  export CORE_AREA = 1 1 143 143
   export PLACE_PINS_ARGS = $(CAY_SPREAD_PINS)
   export MACRO_PLACEMENT_TCL = $(CAY_ROOT)/syn/macro_columns.tcl
   export CAY_MACRO_MARGIN = 12
@@ -44,25 +42,25 @@ ifeq ($(DESIGN_NAME),cay_tcam_bank)
 endif
 
 ifeq ($(DESIGN_NAME),cay_key_frontend)
-  # 2,879 pins around 3,800 um2 of cells. At 45 % utilization the pins took
-  # three quarters of the positions of a 94 um die, and detailed routing
-  # passed 6.5 GB within its first pass.
-  export CORE_UTILIZATION =
-  export DIE_AREA = 0 0 160 160
-  export CORE_AREA = 1 1 159 159
+  # 875 pins around about 4,100 um2 of cells
+  export CORE_UTILIZATION = 45
   export PLACE_PINS_ARGS = $(CAY_SPREAD_PINS)
 endif
 
 ifeq ($(DESIGN_NAME),cay_update_engine)
-  # 3,253 pins around 2,100 um2 of cells
+  # 1,125 pins (1,040 slot data bits out) need 248 um of edge, about the
+  # perimeter of a 45 % die for its cells, so the die is set a little larger
   export CORE_UTILIZATION =
-  export DIE_AREA = 0 0 180 180
-  export CORE_AREA = 1 1 179 179
+  export DIE_AREA = 0 0 68 68
+  export CORE_AREA = 1 1 67 67
   export PLACE_PINS_ARGS = $(CAY_SPREAD_PINS)
 endif
 
 ifeq ($(DESIGN_NAME),cay_reg_window)
+  # 1,213 pins (1,040 read-back bits in) around the AXI logic and the
+  # read-back register
   export CORE_UTILIZATION = 45
+  export PLACE_PINS_ARGS = $(CAY_SPREAD_PINS)
 endif
 
 ifeq ($(DESIGN_NAME),cay_port_range)
@@ -70,19 +68,24 @@ ifeq ($(DESIGN_NAME),cay_port_range)
 endif
 
 ifeq ($(DESIGN_NAME),cay_resolve)
-  # Full size: 2,048-bit hit vector, two 2048 x 39 action macros and sixteen
-  # 128 x 64 counter register files, 4,307 pins. Every macro pin sits on the
-  # macro's left edge, so the halo keeps 6 um of routing beside it.
+  # Full size: 2,048-bit hit vector, two 2048 x 39 action macros 166.6 um tall
+  # and sixteen 128 x 64 counter register files, 2,323 pins. The macros take
+  # about 11,300 um2 and set the height. Not laid out yet, so the die is an
+  # estimate. Every macro pin sits on the macro's left edge, so the halo keeps
+  # 6 um of routing beside it.
   export CORE_UTILIZATION =
-  export DIE_AREA = 0 0 240 240
-  export CORE_AREA = 1 1 239 239
+  export DIE_AREA = 0 0 200 200
+  export CORE_AREA = 1 1 199 199
   export PLACE_PINS_ARGS = $(CAY_SPREAD_PINS)
   export MACRO_PLACE_HALO = 6 6
   export MACRO_ROWS_HALO_X = 6
 endif
 
 ifeq ($(DESIGN_NAME),cay_trie_root)
-  # Full size: two roots and the key's copy in flops, 2,521 pins
+  # Full size: two roots and the key's copy in flops. Its 2,504 pins (1,040
+  # slot data bits in, 1,040 read-back bits out, the walk state out) need
+  # 551 um of edge, so the die is 140 um square at about 24 %, larger than
+  # its 4,600 um2 of cells need.
   export CORE_UTILIZATION =
   export DIE_AREA = 0 0 140 140
   export CORE_AREA = 1 1 139 139
@@ -91,12 +94,13 @@ endif
 
 ifeq ($(DESIGN_NAME),cay_trie_result)
   # 2,048 of the 16,384 entries: one row of two 2048 x 39 macros instead of
-  # eight rows, with the same logic but the row select. The macros are placed
-  # in columns like those of the trie stage. 1,240 pins.
+  # eight rows, with the same logic but the row select, 236 pins. The macros
+  # are placed in columns like those of the trie stage, and their 166.6 um
+  # height with the margins sets the die height.
   export VERILOG_TOP_PARAMS ?= Results 2048
   export CORE_UTILIZATION =
-  export DIE_AREA = 0 0 126 192
-  export CORE_AREA = 1 1 125 191
+  export DIE_AREA = 0 0 92 192
+  export CORE_AREA = 1 1 91 191
   export PLACE_PINS_ARGS = $(CAY_SPREAD_PINS)
   export MACRO_PLACEMENT_TCL = $(CAY_ROOT)/syn/macro_columns.tcl
   export CAY_MACRO_MARGIN = 12

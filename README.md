@@ -23,7 +23,7 @@ make-before-break updates through two epochs. The label encoding follows
  result_o <---- [result queue 64] <---- [action SRAM, counters] <---- [priority encoders] <-+
  (valid/ready)
 
- AXI4-Lite ---> [register window, command FIFO 64] ---> [update engine, epochs] ---> slot bus to every table
+ AXI4-Lite ---> [register window, command FIFO 64] ---> [update engine, epochs] ---> slot register of every table group
 ```
 
 ## Features
