@@ -16,12 +16,9 @@ Targets and checks
      - Status and reason
    * - Full-size timing at 450 MHz (``make synth``)
      - Met before placement only. The worst slack of ``make synth`` is
-       +291 ps (input to register) and +482 ps (register to register) at
+       +192 ps (input to register) and +482 ps (register to register) at
        2,222 ps with an ideal clock and no wire load. The layout of the
-       whole block has not been timed (see Layout below). The seven slot bus
-       copies of the update engine share one clock gate after synthesis,
-       which merges identical gates, so clock tree synthesis has to drive
-       about 4,600 flops from that one gate.
+       whole block has not been timed (see Layout below).
    * - Timing margin of the trie stages
      - ``make synth`` (slow corner, before placement) shows the trie data
        cycle at 1,194 ps from the macro read data (+1,020 ps slack) and the
@@ -103,6 +100,18 @@ Targets and checks
        fault in the compare of the label bits that only such labels use was
        not caught when planted on a copy of the netlist. An inverted result
        bit on a copy was caught.
+   * - Slot control bits read only by assertions
+     - Every unit takes the whole 25-bit slot control. The trie root reads
+       its index bits, the array and the resolve the index bits above the
+       rule index, and the array the clear bit only in assertions, so
+       synthesis leaves those pins of the unit unconnected. The data and
+       read-back ports carry only bits that the unit uses.
+   * - Slot load path across the units
+     - The engine's load enable and next operation reach the slot registers
+       of eight table groups combinationally, starting at the AXI write
+       inputs (a STATUS clear flushes the FIFO head) and the command decode.
+       ``make synth`` times this path without wires. A layout of the whole
+       block has not been made, so its length on the die is not known.
    * - Init done registered twice
      - Not folded. The register window delays init done by one cycle to open
        its ports, and the key front end's ready register plans key ready from
@@ -200,6 +209,11 @@ Test infrastructure
        ``make test``. Its largest window load is ``acl_reencode_min`` (1,000
        destination prefixes and 2,048 rules). The preload does not support
        the macro build.
+   * - Slot spacing in the unit testbenches
+     - The front-end and trie unit testbenches can start a slot in the cycle
+       after the previous one ends, one cycle earlier than the engine allows.
+       The units handle it, but the engine's exact spacing is exercised only
+       by the engine testbench and the top-level tests.
    * - Full command FIFO at the top
      - A push and a pop on a full command FIFO cannot happen through the
        ports, because the window drops a command write while FIFO_FREE is

@@ -800,7 +800,7 @@ registers stops synthesis from merging the two copies of one trie.
      - 64
      - 4
 
-The nets over 64 loads are listed below. No slot bus copy appears in the list.
+The nets over 64 loads are listed below. No slot register appears in the list.
 None of them lies on a path with less than 222 ps of slack, so no other change
 was made. The reset tree is built in layout, and ``test_en_i`` is held low in
 operation.
@@ -814,7 +814,7 @@ operation.
      - Worst slack (ps)
    * - ``rst_ni`` at the top level
      - 1
-     - 20,220
+     - 20,225
      - 1,791
    * - ``retire_q`` in each bank (retire copy strobe to the entry clock gates)
      - 1
@@ -865,9 +865,10 @@ synthesis buffers them, so none of them reaches 64 loads.
 Results
 ~~~~~~~
 
-The figures below come from ``make synth`` on the default build. Synthesis
-took 47 minutes with a peak of 0.9 GB on a loaded machine. The two OpenSTA
-runs took about 1.2 GB and 3.3 GB.
+The figures below come from ``make synth`` on the default build with the slot
+registers in the units. Synthesis took 52 minutes (29 for the canonicalizing
+pass, 24 for the mapping) with a peak of 0.9 GB on a machine shared with two
+layout runs and the tests. The top-level OpenSTA run took about 3.4 GB.
 
 .. list-table:: Full-size netlist
    :header-rows: 1
@@ -875,16 +876,16 @@ runs took about 1.2 GB and 3.3 GB.
    * - Figure
      - Value
    * - Cells
-     - 4,285,243
+     - 4,286,199
    * - Flops
-     - 711,394
+     - 711,399
    * - Clock gates
-     - 2,081
+     - 2,088
    * - Macros
      - 480 ``fakeram7_256x256``, 34 ``fakeram7_2048x39``, 16
        ``fakeregfile_128x64``
    * - Area
-     - 2,060,913 um2, of which 1,438,400 um2 in macros
+     - 2,061,180 um2, of which 1,438,400 um2 in macros
 
 .. list-table:: Worst slack of each path group (ps)
    :header-rows: 1
@@ -896,23 +897,28 @@ runs took about 1.2 GB and 3.3 GB.
      - 482
      - Bank entry select register to an entry's clock gate (bank run)
    * - in2reg
-     - 291
-     - ``s_axi_awaddr_i`` through the register window's write decode to the
-       slot bus clock gate
+     - 192
+     - ``s_axi_awaddr_i`` through the register window's write decode, the
+       engine's pop and load enable to the clock gate of the source trie's
+       far slot register
    * - reg2out
-     - 1,323
+     - 1,307
      - Result queue read pointer to ``result_o``
    * - in2out
-     - 1,214
-     - ``s_axi_awvalid_i`` to ``s_axi_wready_o``
+     - 1,241
+     - ``s_axi_wvalid_i`` to ``s_axi_wready_o``
 
 OpenSTA checks the enable of a latch-based clock gate against the falling
 edge, when the latch opens, and allows time borrowing up to the rising edge.
 The worst path of the bank run (entry select to an entry's gate) and of the
-input group (an AXI write address, through the window's write decode, to the
-slot bus gate) both end at such a latch, with half a cycle to spare before borrowing.
-The worst top-level register path ends at a bank's request input, which feeds
-the bank's own request gate, at 607 ps.
+input group (an AXI write address, through the window's write decode and the
+engine's load enable, to a slot register's gate) both end at such a latch,
+with half a cycle to spare before borrowing. The input path lost about 100 ps
+when the slot registers moved into the units, because the load enable now
+reaches eight gates in six units instead of one gate in the engine. Wires are
+not counted before placement (design review R23). The worst top-level register
+path starts at the register window's write response flop and ends at the same
+gates, at 585 ps.
 
 .. list-table:: Named paths and bank stages (ps)
    :header-rows: 1
@@ -922,44 +928,44 @@ the bank's own request gate, at 607 ps.
      - Arrival
      - Fan-out
      - Logic
-   * - Slot bus copies to the tables and banks (match copy to a bank's
+   * - Slot registers to the tables and banks (array copy to a bank's
        request gate)
-     - 607
-     - 367
+     - 635
+     - 339
      - 0
-     - 367
+     - 339
    * - Hit vector into the bank encoders (bank encode stage)
-     - 1,621
-     - 594
+     - 1,663
+     - 540
      - 0
-     - 594
+     - 540
    * - Trie access cycle (rank popcount, base add, address mux to 16 macro
        address pins)
-     - 775
-     - 1,397
-     - 547
-     - 850
+     - 823
+     - 1,349
+     - 549
+     - 801
    * - Trie data cycle (macro read data, row select, node decode, walk
        register)
-     - 1,020
-     - 1,194
+     - 992
+     - 1,218
      - 0
-     - 1,194
+     - 1,218
    * - Root epoch select and root decode
-     - 1,256
-     - 957
+     - 1,227
+     - 975
      - 0
-     - 957
+     - 975
    * - Counter bypass (read slot decode, forward select)
-     - 835
-     - 1,351
-     - 565
-     - 786
+     - 893
+     - 1,293
+     - 553
+     - 741
    * - Register window read mux
-     - 1,761
-     - 449
+     - 1,751
+     - 431
      - 0
-     - 449
+     - 431
    * - Bank operand load (assembly stage, to the bank pins)
      - 768
      - 205
@@ -976,17 +982,18 @@ the bank's own request gate, at 607 ps.
      - 0
      - 629
    * - Cross-bank encode stage
-     - 1,641
-     - 572
+     - 1,648
+     - 566
      - 0
-     - 572
+     - 566
 
 In the compare stage the key's epoch register drives 641 pins in the 128
 entries (580 fF), which takes 1.0 ns before placement. Every bank stage holds
 less than 1.1 ns of logic, so the banks keep one cycle per stage. The write
 data of a rule reaches its entries through a register in each bank, loaded at
 the assembly step, so that the slot bus drives 16 bank registers instead of
-2,048 entries.
+2,048 entries. The bank figures come from the bank run, which the change
+left as it was.
 
 
 Layout

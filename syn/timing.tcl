@@ -102,7 +102,8 @@ if {$top eq "cay_acl"} {
   named_path "window read mux" $clocked $window_read
   set operand_pins [list]
   foreach port {key_i* cover_i* key_epoch_i load_i} {
-    set operand_pins [concat $operand_pins [get_pins -quiet u_array.gen_bank*/$port]]
+    set operand_pins [concat $operand_pins [get_pins -quiet u_array.gen_bank*/$port] \
+                        [get_pins -quiet u_array/gen_bank*/$port]]
   }
   named_path "stage operand load" $clocked $operand_pins
   named_path "stage bank encode" $banks $encoders

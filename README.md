@@ -120,7 +120,7 @@ Figures from `make test` are printed by the named test in its log under
 | Formal proofs | all pass | 5 of 5 unbounded proofs pass | `make formal` |
 | Coverage of the top-level and wrappers tests | 90 % of lines and branches, every cover point | 100.0 % lines (450 of 450), 99.2 % branches (242 of 244), 15 of 15 cover points | `make coverage` in `.ci/run` |
 | Mutants | every one killed, at most two waived | 28 killed, 2 proved equivalent by eqy (M04, M21), none waived | `make mutants` |
-| Synthesis, full size | 450 MHz at the slow corner | +291 ps worst slack before placement, met | `make synth` |
+| Synthesis, full size | 450 MHz at the slow corner | +192 ps worst slack before placement, met | `make synth` |
 | CI run time, 8 cores | about half an hour | not measured again; 2,201 s before the table preload | `.ci/run` |
 | CI run time, 2 cores | about half an hour | 5,645 s, every step passed, missed | `.ci/run` under `taskset -c 0,1` |
 
@@ -137,21 +137,21 @@ changes while the set still fits:
 | Hosts ::1 and ::2 in each of 4,096 /64s | 1 16 768 768 768 768 768 256 0 0 0 0 0 0 0 |
 
 Full-size synthesis (`make synth`, ORFS Yosys and OpenSTA for ASAP7 at the
-slow corner, before placement, ideal clock, 2,222 ps). The update engine
-drives one clock-gated copy of the slot bus per group of tables, so that no
-net of the top level other than the reset has more than 64 loads:
+slow corner, before placement, ideal clock, 2,222 ps). Each group of tables
+holds its own clock-gated slot register, loaded by the update engine, so that
+no net of the top level other than the reset has more than 64 loads:
 
 | Figure | Value |
 |--------|-------|
-| Cells | 4,285,243 |
-| Flops | 711,394 |
-| Clock gates | 2,081 |
+| Cells | 4,286,199 |
+| Flops | 711,399 |
+| Clock gates | 2,088 |
 | Macros | 480 `fakeram7_256x256`, 34 `fakeram7_2048x39`, 16 `fakeregfile_128x64` |
 | Area | 2.06 mm2, of which 1.44 mm2 in macros |
 | Worst slack, register to register | +482 ps (bank entry select to an entry's clock gate) |
-| Worst slack, input to register | +291 ps (AXI write address to the slot bus clock gate) |
-| Worst slack, register to output | +1,323 ps |
-| Worst slack, input to output | +1,214 ps |
+| Worst slack, input to register | +192 ps (AXI write address to a slot register's clock gate) |
+| Worst slack, register to output | +1,307 ps |
+| Worst slack, input to output | +1,241 ps |
 
 The named paths and the logic delay of each bank stage (every one under
 1.1 ns) are in the timing section of `doc/verification.rst`.
