@@ -1,83 +1,39 @@
 // Table preload
 
-  // Preloaded images, decoded from the host's writes
-  logic [TrieWordWidth-1:0] preload_src_trie[int];
-  logic [TrieWordWidth-1:0] preload_dst_trie[int];
-  logic [TrieResultBits-1:0] preload_src_result[int];
-  logic [TrieResultBits-1:0] preload_dst_result[int];
-  logic [TrieRootBits-1:0] preload_src_root[int];
-  logic [TrieRootBits-1:0] preload_dst_root[int];
-  cay_rule_write_t preload_rule[int];
-  logic [ActionWidth-1:0] preload_action[int];
-  cay_class_entry_t preload_class[int];
-  logic [BankCount-1:0] preload_mask[int];
-  cay_range_t preload_src_range[int];
-  cay_range_t preload_dst_range[int];
-  logic [ActionWidth-1:0] preload_default_action[int];
+  // Final tables of a first load, as the image model holds them
+  cay_image_model preload_image;
   event preload_go;
-  int unsigned preload_written;
 
-  function automatic void preload_clear();
-    preload_src_trie.delete();
-    preload_dst_trie.delete();
-    preload_src_result.delete();
-    preload_dst_result.delete();
-    preload_src_root.delete();
-    preload_dst_root.delete();
-    preload_rule.delete();
-    preload_action.delete();
-    preload_class.delete();
-    preload_mask.delete();
-    preload_src_range.delete();
-    preload_dst_range.delete();
-    preload_default_action.delete();
-  endfunction
+  // Fail a load that a first load never makes, or one that leaves the two
+  // epochs of a table apart, because the preload writes both alike
+  function automatic void preload_check();
+    bit e = preload_image.epoch;
+    int unsigned apart = 0;
+    if (preload_image.errors != 0)
+      fail($sformatf("preload: %0d error(s) in the image model, the last: %s",
+                     preload_image.errors, preload_image.last_error));
+    if (preload_image.flips != 0) fail("preload: a FLIP is not part of a first load");
+    if (preload_image.reads != preload_image.counter_clears)
+      fail($sformatf("preload: %0d READ(s) other than a counter clear in a first load",
+                     preload_image.reads - preload_image.counter_clears));
+    foreach (preload_image.written[key])
+      if ((key >> 16) == int'(TableRuleValid))
+        fail($sformatf("preload: RULE_VALID write of index %0d in a first load", key & 16'hFFFF));
 
-  // Keep the final image of one WRITE
-  function automatic void preload_store(cay_table_e table_id, int index,
-                                        logic [StagingBits-1:0] staging);
-    case (table_id)
-      TableClass: preload_class[index] = staging[ClassImageBits-1:0];
-      TableDefaultMask: preload_mask[index] = staging[MaskImageBits-1:0];
-      TableSrcRange: preload_src_range[index] = staging[RangeImageBits-1:0];
-      TableDstRange: preload_dst_range[index] = staging[RangeImageBits-1:0];
-      TableDefaultAction: preload_default_action[index] = staging[ActionImageBits-1:0];
-      TableSrcRoot: preload_src_root[index] = staging[RootImageBits-1:0];
-      TableDstRoot: preload_dst_root[index] = staging[RootImageBits-1:0];
-      TableSrcTrie: preload_src_trie[index] = staging[TrieImageBits-1:0];
-      TableDstTrie: preload_dst_trie[index] = staging[TrieImageBits-1:0];
-      TableSrcResult: preload_src_result[index] = staging[ResultImageBits-1:0];
-      TableDstResult: preload_dst_result[index] = staging[ResultImageBits-1:0];
-      TableRule: preload_rule[index] = staging[RuleImageBits-1:0];
-      TableAction: preload_action[index] = staging[ActionImageBits-1:0];
-      default: fail($sformatf("preload: WRITE of table %0d index %0d is not part of a first load",
-                              table_id, index));
-    endcase
-    preload_written++;
-  endfunction
-
-  // Replay the DATA and CMD writes of a first load into final table images.
-  // The retire writes behind the FLIP come last, so every trie word and result
-  // keeps the image that is valid in both epochs.
-  function automatic void preload_decode(cay_axi_write_t q[$]);
-    logic [StagingBits-1:0] staging = '0;
-    foreach (q[i]) begin
-      if (q[i].addr >= RegDataBase && q[i].addr < RegDataBase + 12'(4 * StagingWords)) begin
-        staging[32*((q[i].addr-RegDataBase)>>2)+:32] = q[i].data;
-      end else if (q[i].addr == RegCmd) begin
-        cay_cmd_reg_t c = cay_cmd_reg_t'(q[i].data);
-
-        // Skip the counter clears, because init has cleared every counter
-        if (c.opcode == OpRead && c.table_id == TableCounter && c.clear) continue;
-        if (c.opcode != OpWrite) begin
-          fail($sformatf("preload: command 0x%08h is not part of a first load", q[i].data));
-          continue;
-        end
-        preload_store(cay_table_e'(c.table_id), int'(c.index), staging);
-      end else begin
-        fail($sformatf("preload: write to 0x%03h is not part of a first load", q[i].addr));
-      end
+    // Compare the epochs
+    for (int r = 0; r < int'(RuleCount); r++) begin
+      if (preload_image.rule_valid[r][0] != preload_image.rule_valid[r][1] ||
+          preload_image.rule_label_value[r][0] != preload_image.rule_label_value[r][1] ||
+          preload_image.rule_label_care[r][0] != preload_image.rule_label_care[r][1])
+        apart++;
     end
+    if (preload_image.class_entry[0] != preload_image.class_entry[1]) apart++;
+    if (preload_image.default_mask[0] != preload_image.default_mask[1]) apart++;
+    if (preload_image.range[0] != preload_image.range[1]) apart++;
+    if (preload_image.default_action[0] != preload_image.default_action[1]) apart++;
+    for (int d = 0; d < 2; d++) if (preload_image.root[d][0] != preload_image.root[d][1]) apart++;
+    if (apart != 0)
+      fail($sformatf("preload: %0d table(s) or rule(s) differ between the epochs", apart));
   endfunction
 
 `ifndef CAY_USE_MACROS
@@ -86,9 +42,10 @@
     mem_path.gen_flops.mem_q[index] = (image) ^ mem_path.gen_flops.pattern(index);
 
   // Trie stages, results and root of one direction
-  `define CAY_TB_PRELOAD_TRIE(trie_path, words, results, roots) \
+  `define CAY_TB_PRELOAD_TRIE(trie_path, dir, root_table) \
     for (genvar s = 1; s < StageCount; s++) begin : gen_preload_stage \
       always @(preload_go) begin \
+        automatic logic [TrieWordWidth-1:0] words[int] = preload_image.trie_word[dir]; \
         foreach (words[index]) begin \
           if ((index >> StageAddrWidth) == s) begin \
             `CAY_TB_PRELOAD_SRAM(trie_path.gen_stage[s].u_stage.u_sram.u_array, words[index], \
@@ -98,24 +55,25 @@
       end \
     end \
     always @(preload_go) begin \
+      automatic cay_trie_result_t results[int] = preload_image.trie_result[dir]; \
+      automatic cay_trie_root_t root = preload_image.root[dir][preload_image.epoch]; \
       foreach (results[index]) begin \
         `CAY_TB_PRELOAD_SRAM(trie_path.u_result.u_sram.u_array, results[index], \
                              ResultIndexWidth'(index)) \
       end \
-      if (roots.exists(0)) begin \
-        trie_path.u_root.root_q[0] = roots[0]; \
-        trie_path.u_root.root_q[1] = roots[0]; \
-        trie_path.u_root.key_root_q = roots[0]; \
+      if (preload_image.was_written(root_table, 0)) begin \
+        trie_path.u_root.root_q[0] = root; \
+        trie_path.u_root.root_q[1] = root; \
+        trie_path.u_root.key_root_q = root; \
       end \
     end
 
   if (SrcTrieEn) begin : gen_preload_src
-    `CAY_TB_PRELOAD_TRIE(u_dut.gen_src_trie.u_src_trie, preload_src_trie, preload_src_result,
-                         preload_src_root)
+    `CAY_TB_PRELOAD_TRIE(u_dut.gen_src_trie.u_src_trie, 0, TableSrcRoot)
   end
 
   begin : gen_preload_dst
-    `CAY_TB_PRELOAD_TRIE(u_dut.u_dst_trie, preload_dst_trie, preload_dst_result, preload_dst_root)
+    `CAY_TB_PRELOAD_TRIE(u_dut.u_dst_trie, 1, TableDstRoot)
   end
 
   // Rule entries, valid and labelled alike in both epochs. Rule r sits in bank r / BankEntries
@@ -125,16 +83,20 @@
       localparam int unsigned RuleIndex = b * BankEntries + e;
 
       always @(preload_go) begin
-        if (preload_rule.exists(RuleIndex)) begin
-          automatic cay_rule_write_t w = preload_rule[RuleIndex];
-          u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.valid_q = {2{w.valid}};
-          u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.value_q = w.value;
-          u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.care_q = w.care;
+        if (preload_image.was_written(TableRule, RuleIndex)) begin
+          automatic bit epoch = preload_image.epoch;
+          u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.valid_q = {
+            2{preload_image.rule_valid[RuleIndex][epoch]}
+          };
+          u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.value_q =
+              preload_image.rule_value[RuleIndex];
+          u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.care_q =
+              preload_image.rule_care[RuleIndex];
           u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.label_value_q = {
-            2{w.label_value}
+            2{preload_image.rule_label_value[RuleIndex][epoch]}
           };
           u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.label_care_q = {
-            2{w.label_care}
+            2{preload_image.rule_label_care[RuleIndex][epoch]}
           };
         end
       end
@@ -143,33 +105,41 @@
 
   // Actions and both copies of the flop tables
   always @(preload_go) begin
-    foreach (preload_action[index]) begin
-      `CAY_TB_PRELOAD_SRAM(u_dut.u_resolve.u_action.u_array, preload_action[index],
-                           RuleIndexWidth'(index))
+    automatic bit epoch = preload_image.epoch;
+    for (int r = 0; r < int'(RuleCount); r++) begin
+      if (preload_image.was_written(TableAction, r)) begin
+        `CAY_TB_PRELOAD_SRAM(u_dut.u_resolve.u_action.u_array, preload_image.action[r],
+                             RuleIndexWidth'(r))
+      end
     end
-    foreach (preload_class[index]) begin
-      u_dut.u_frontend.class_q[0][index] = preload_class[index];
-      u_dut.u_frontend.class_q[1][index] = preload_class[index];
+    for (int i = 0; i < int'(ClassCount); i++) begin
+      if (preload_image.was_written(TableClass, i)) begin
+        u_dut.u_frontend.class_q[0][i] = preload_image.class_entry[epoch][i];
+        u_dut.u_frontend.class_q[1][i] = preload_image.class_entry[epoch][i];
+      end
     end
-    if (preload_mask.exists(0)) begin
-      u_dut.u_frontend.default_mask_q[0] = preload_mask[0];
-      u_dut.u_frontend.default_mask_q[1] = preload_mask[0];
+    if (preload_image.was_written(TableDefaultMask, 0)) begin
+      u_dut.u_frontend.default_mask_q[0] = preload_image.default_mask[epoch];
+      u_dut.u_frontend.default_mask_q[1] = preload_image.default_mask[epoch];
     end
-    if (preload_default_action.exists(0)) begin
-      u_dut.u_resolve.default_q[0] = preload_default_action[0];
-      u_dut.u_resolve.default_q[1] = preload_default_action[0];
+    if (preload_image.was_written(TableDefaultAction, 0)) begin
+      u_dut.u_resolve.default_q[0] = preload_image.default_action[epoch];
+      u_dut.u_resolve.default_q[1] = preload_image.default_action[epoch];
     end
   end
 
   if (PortRangeEn) begin : gen_preload_range
     always @(preload_go) begin
-      foreach (preload_src_range[index]) begin
-        u_dut.gen_range.u_range.range_q[0][0][index] = preload_src_range[index];
-        u_dut.gen_range.u_range.range_q[0][1][index] = preload_src_range[index];
-      end
-      foreach (preload_dst_range[index]) begin
-        u_dut.gen_range.u_range.range_q[1][0][index] = preload_dst_range[index];
-        u_dut.gen_range.u_range.range_q[1][1][index] = preload_dst_range[index];
+      automatic bit epoch = preload_image.epoch;
+      for (int i = 0; i < int'(RangeCount); i++) begin
+        if (preload_image.was_written(TableSrcRange, i)) begin
+          u_dut.gen_range.u_range.range_q[0][0][i] = preload_image.range[epoch][0][i];
+          u_dut.gen_range.u_range.range_q[0][1][i] = preload_image.range[epoch][0][i];
+        end
+        if (preload_image.was_written(TableDstRange, i)) begin
+          u_dut.gen_range.u_range.range_q[1][0][i] = preload_image.range[epoch][1][i];
+          u_dut.gen_range.u_range.range_q[1][1][i] = preload_image.range[epoch][1][i];
+        end
       end
     end
   end
@@ -209,65 +179,60 @@
     int picked[$];
     int unsigned compared = 0;
     int unsigned errors_before = error_count;
+    bit e = preload_image.epoch;
 
     // Trie words, three per used stage, and results
     for (int d = (SrcTrieEn ? 0 : 1); d < 2; d++) begin
       cay_table_e trie_table = (d == 1) ? TableDstTrie : TableSrcTrie;
       cay_table_e result_table = (d == 1) ? TableDstResult : TableSrcResult;
-      logic [StagingBits-1:0] expected[int];
+      cay_table_e root_table = (d == 1) ? TableDstRoot : TableSrcRoot;
+      logic [TrieWordWidth-1:0] words[int] = preload_image.trie_word[d];
+      cay_trie_result_t results[int] = preload_image.trie_result[d];
       for (int s = 1; s < int'(StageCount); s++) begin
         keys.delete();
-        expected.delete();
-        if (d == 1) foreach (preload_dst_trie[i]) expected[i] = StagingBits'(preload_dst_trie[i]);
-        else foreach (preload_src_trie[i]) expected[i] = StagingBits'(preload_src_trie[i]);
-        foreach (expected[i]) if ((i >> StageAddrWidth) == s) keys.push_back(i);
+        foreach (words[i]) if ((i >> StageAddrWidth) == s) keys.push_back(i);
         preload_spread(keys, 3, picked);
         foreach (picked[k])
-          preload_compare(trie_table, picked[k], expected[picked[k]], TrieImageBits, compared);
+          preload_compare(trie_table, picked[k], StagingBits'(words[picked[k]]), TrieImageBits,
+                          compared);
       end
       keys.delete();
-      expected.delete();
-      if (d == 1) foreach (preload_dst_result[i]) expected[i] = StagingBits'(preload_dst_result[i]);
-      else foreach (preload_src_result[i]) expected[i] = StagingBits'(preload_src_result[i]);
-      foreach (expected[i]) keys.push_back(i);
+      foreach (results[i]) keys.push_back(i);
       preload_spread(keys, 32, picked);
       foreach (picked[k])
-        preload_compare(result_table, picked[k], expected[picked[k]], ResultImageBits, compared);
-      expected.delete();
-      if (d == 1 && preload_dst_root.exists(0)) expected[0] = StagingBits'(preload_dst_root[0]);
-      if (d == 0 && preload_src_root.exists(0)) expected[0] = StagingBits'(preload_src_root[0]);
-      if (expected.exists(0))
-        preload_compare((d == 1) ? TableDstRoot : TableSrcRoot, 0, expected[0], RootImageBits,
+        preload_compare(result_table, picked[k], StagingBits'(results[picked[k]]),
+                        ResultImageBits, compared);
+      if (preload_image.was_written(root_table, 0))
+        preload_compare(root_table, 0, StagingBits'(preload_image.root[d][e]), RootImageBits,
                         compared);
     end
 
     // Valid bits of both epochs over the whole rule range, then actions
-    for (int r = 0; r < int'(RuleCount); r += 43) begin
-      logic [1:0] valid = preload_rule.exists(r) ? {2{preload_rule[r].valid}} : 2'b00;
-      preload_compare(TableRuleValid, r, StagingBits'(valid), 2, compared);
-    end
+    for (int r = 0; r < int'(RuleCount); r += 43)
+      preload_compare(TableRuleValid, r, StagingBits'({2{preload_image.rule_valid[r][e]}}), 2,
+                      compared);
     keys.delete();
-    foreach (preload_action[i]) keys.push_back(i);
+    for (int r = 0; r < int'(RuleCount); r++)
+      if (preload_image.was_written(TableAction, r)) keys.push_back(r);
     preload_spread(keys, 32, picked);
     foreach (picked[k])
-      preload_compare(TableAction, picked[k], StagingBits'(preload_action[picked[k]]),
+      preload_compare(TableAction, picked[k], StagingBits'(preload_image.action[picked[k]]),
                       ActionImageBits, compared);
 
-    // Flop tables whole, with their reset values where the load wrote nothing
+    // Flop tables whole, the model holding their reset values where the load wrote nothing
     for (int i = 0; i < int'(ClassCount); i++)
-      preload_compare(TableClass, i, preload_class.exists(i) ? StagingBits'(preload_class[i]) : '0,
+      preload_compare(TableClass, i, StagingBits'(preload_image.class_entry[e][i]),
                       ClassImageBits, compared);
-    preload_compare(TableDefaultMask, 0,
-                    preload_mask.exists(0) ? StagingBits'(preload_mask[0]) : '1, MaskImageBits,
-                    compared);
-    preload_compare(TableDefaultAction, 0, preload_default_action.exists(0) ?
-                    StagingBits'(preload_default_action[0]) : '0, ActionImageBits, compared);
+    preload_compare(TableDefaultMask, 0, StagingBits'(preload_image.default_mask[e]),
+                    MaskImageBits, compared);
+    preload_compare(TableDefaultAction, 0, StagingBits'(preload_image.default_action[e]),
+                    ActionImageBits, compared);
     if (PortRangeEn) begin
       for (int i = 0; i < int'(RangeCount); i++) begin
-        preload_compare(TableSrcRange, i, preload_src_range.exists(i) ?
-                        StagingBits'(preload_src_range[i]) : '0, RangeImageBits, compared);
-        preload_compare(TableDstRange, i, preload_dst_range.exists(i) ?
-                        StagingBits'(preload_dst_range[i]) : '0, RangeImageBits, compared);
+        preload_compare(TableSrcRange, i, StagingBits'(preload_image.range[e][0][i]),
+                        RangeImageBits, compared);
+        preload_compare(TableDstRange, i, StagingBits'(preload_image.range[e][1][i]),
+                        RangeImageBits, compared);
       end
     end
     note($sformatf("preload read-back: %0d entries compared, %0d differ", compared,
@@ -305,13 +270,15 @@
     host.emit_before_flip(ahead);
     host.emit_after_flip(behind);
 
-    // Decode, then write every table between two clock edges
-    preload_clear();
-    preload_written = 0;
-    preload_decode(ahead);
-    preload_decode(behind);
-    note($sformatf("preload: %0d rules, %0d table images from %0d writes (%0d slots)",
-                   set.count(), preload_written, ahead.size() + behind.size(),
+    // Apply the load to the image model, its FLIP between the two queues, then
+    // write every table between two clock edges
+    preload_image = new(SrcTrieEn, PortRangeEn, CountersEn);
+    preload_image.apply_all(ahead);
+    preload_image.flip();
+    preload_image.apply_all(behind);
+    preload_check();
+    note($sformatf("preload: %0d rules, %0d table writes (%0d slots)", set.count(),
+                   preload_image.commands - preload_image.reads,
                    count_slots(ahead) + count_slots(behind)));
     @(negedge clk);
     ->preload_go;

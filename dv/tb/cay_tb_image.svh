@@ -10,7 +10,12 @@ class cay_image_model;
   int unsigned errors;
   int unsigned commands;
   int unsigned counter_clears;
+  int unsigned reads;
+  int unsigned flips;
   string last_error;
+
+  // Entries that a WRITE reached, by table and index
+  bit written[int];
 
   // Flop tables per epoch
   cay_acl_pkg::cay_class_entry_t class_entry[2][cay_acl_pkg::ClassCount];
@@ -47,6 +52,9 @@ class cay_image_model;
     errors = 0;
     commands = 0;
     counter_clears = 0;
+    reads = 0;
+    flips = 0;
+    written.delete();
     for (int e = 0; e < 2; e++) begin
       foreach (class_entry[e][i]) class_entry[e][i] = '0;
       default_mask[e] = '1;
@@ -61,6 +69,14 @@ class cay_image_model;
       rule_valid[i][0] = 1'b0;
       rule_valid[i][1] = 1'b0;
     end
+  endfunction
+
+  function int entry_key(cay_acl_pkg::cay_table_e t, int unsigned index);
+    return (int'(t) << 16) | int'(index & 16'hFFFF);
+  endfunction
+
+  function bit was_written(cay_acl_pkg::cay_table_e t, int unsigned index);
+    return written.exists(entry_key(t, index));
   endfunction
 
   function void error(string text);
@@ -101,6 +117,7 @@ class cay_image_model;
     commands++;
 
     if (c.opcode == cay_acl_pkg::OpFlip) begin
+      flips++;
       flip();
       return;
     end
@@ -113,12 +130,14 @@ class cay_image_model;
       return;
     end
     if (c.opcode == cay_acl_pkg::OpRead) begin
+      reads++;
       if (t == cay_acl_pkg::TableRule) error("READ of RULE");
       if (c.clear && t != cay_acl_pkg::TableCounter) error("clear on a READ other than COUNTER");
       if (t == cay_acl_pkg::TableCounter && c.clear) counter_clears++;
       return;
     end
     if (c.clear) error("clear on a WRITE");
+    written[entry_key(t, index)] = 1'b1;
 
     case (t)
       cay_acl_pkg::TableClass: begin
