@@ -2,7 +2,10 @@
 # Cayuga-ACL test runner
 
 import argparse
+import fcntl
 import fnmatch
+import functools
+import hashlib
 import json
 import os
 import re
@@ -24,6 +27,7 @@ LOG_DIR = BUILD_DIR / "logs"
 COVERAGE_DIR = BUILD_DIR / "coverage"
 RESULTS = BUILD_DIR / "results.json"
 DURATIONS = BUILD_DIR / "durations.json"
+STAMP = "build.stamp"
 
 RTL_LISTS = {
     "default": ROOT / "rtl" / "cay_acl.f",
@@ -42,6 +46,13 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 # and the time expected for any other build
 HEAVY_TOPS = {"cay_acl_tb"}
 UNIT_BUILD_TIME = 120
+
+# Leave out Verilator's gate optimization for the top-level testbench. Its
+# preload writes flops and SRAM words of the design from the testbench, and
+# any such writer, even of a single flop, makes the gate step take most of
+# Verilator's time (290 s of 420 s for the default build). The model built
+# without it passed the same tests in the same time.
+NO_GATE_TOPS = {"cay_acl_tb"}
 
 # A hang is the testbench's own cycle watchdog to find. The wall-clock limit
 # only stops a stuck process, so it sits far above the longest two-core run:
@@ -197,7 +208,7 @@ def cache_env():
     return env
 
 
-def build_command(build_name, top, jobs, opt, coverage):
+def build_command(build_name, top, coverage):
     # Give paths relative to the tree, so that a copy of the tree generates
     # the same C++
     out = relative(build_dir(build_name, top))
@@ -205,43 +216,141 @@ def build_command(build_name, top, jobs, opt, coverage):
                "-F", relative(RTL_LISTS[build_name])]
     if coverage and top in COVERAGE_TOPS:
         command += COVERAGE_FLAGS
+    if top in NO_GATE_TOPS:
+        command.append("-fno-gate")
     if build_name == "macros":
         command += ["+define+CAY_USE_MACROS", *[relative(p) for p in sorted(MACRO_DIR.glob("*.sv"))]]
     command += ["-F", relative(TB_DIR / f"{top}.f")]
     return command
 
 
-def build(build_name, top, jobs, opt, coverage):
-    out = build_dir(build_name, top)
-    out.mkdir(parents=True, exist_ok=True)
-    log_path = out / "build.log"
-    tb_list = TB_DIR / f"{top}.f"
-    rtl_list = RTL_LISTS[build_name]
-    for needed in (rtl_list, tb_list):
-        if not needed.is_file():
-            log_path.write_text(f"missing file list {needed}\n")
-            return False, log_path, 0.0, False
-
-    # Verilate, then compile
-    command = build_command(build_name, top, jobs, opt, coverage)
-    start = time.monotonic()
-    code, timed_out = run_logged(command, log_path, BUILD_TIMEOUT)
-    if code != 0 or timed_out:
-        return False, log_path, time.monotonic() - start, timed_out
-    env = cache_env()
+def compile_command(out, top, jobs, opt, env):
     command = ["make", "-C", out, "-f", f"V{top}.mk", "-j", str(jobs), f"OPT_FAST=-O{opt}"]
     if env is not None:
         command.append("OBJCACHE=ccache")
+
     # The precompiled header is built at the other level, so gcc refuses it
-    # for these files, and they read the plain header instead
-    for name in long_function_files(out):
+    # for these files, and they read the plain header instead. The settings
+    # are private, or make would pass them on to the header when it builds
+    # the header for one of these files. Each of them is one compiler job of
+    # minutes, so it is named first to start first.
+    long_files = long_function_files(out)
+    for name in long_files:
         target = f"{name[:-4]}.o"
-        command += ["--eval", f"{target}: override OPT_FAST = -O0",
-                    "--eval", f"{target}: override VK_PCH_I_FAST = -include V{top}__pch.h"]
-    left = max(1, BUILD_TIMEOUT - int(time.monotonic() - start))
-    code, timed_out = run_logged(command, log_path, left, append=True, env=env)
-    ok = (code == 0) and not timed_out and (out / f"V{top}").is_file()
-    return ok, log_path, time.monotonic() - start, timed_out
+        command += ["--eval", f"{target}: override private OPT_FAST = -O0",
+                    "--eval", f"{target}: override private VK_PCH_I_FAST = -include V{top}__pch.h"]
+    return command + [f"{name[:-4]}.o" for name in long_files] + [f"V{top}"]
+
+
+@functools.lru_cache(maxsize=None)
+def tool_versions():
+    versions = []
+    for command in (["verilator", "--version"], ["c++", "--version"]):
+        try:
+            text = subprocess.run(command, capture_output=True, text=True).stdout
+        except OSError:
+            text = ""
+        versions.append((text.splitlines() or ["no " + command[0]])[0])
+    return tuple(versions)
+
+
+# Hash every input that Verilator read, as listed in its dependency file.
+# None means that the build cannot be reused.
+def build_stamp(out, top, settings, since=None):
+    deps = out / f"V{top}__ver.d"
+    if not deps.is_file():
+        return None
+    _, _, inputs = deps.read_text().replace("\\\n", " ").partition(":")
+    lines = [" ".join(str(item) for item in setting) for setting in settings]
+    lines += tool_versions()
+    for name in sorted(set(inputs.split())):
+        path = Path(name) if Path(name).is_absolute() else ROOT / name
+        try:
+            info = path.stat()
+            if since is not None and info.st_mtime > since:
+                return None
+            if info.st_size > 4_000_000:
+                digest = f"{info.st_size} {info.st_mtime_ns}"
+            else:
+                digest = hashlib.sha256(path.read_bytes()).hexdigest()
+        except OSError:
+            return None
+        lines.append(f"{name} {digest}")
+    return "\n".join(lines) + "\n"
+
+
+class Build:
+    """One testbench, Verilator and then the C++ compile.
+
+    A lock file beside the build folder is held from the start of Verilator
+    to the end of the compile, so that two runners in one tree (make test and
+    the mutant reference) never build the same testbench at once. The second
+    one waits and then reuses the build when its stamp still matches.
+    """
+
+    def __init__(self, build_name, top, opt, coverage):
+        self.name = build_name
+        self.top = top
+        self.opt = opt
+        self.out = build_dir(build_name, top)
+        self.log_path = self.out / "build.log"
+        self.command = build_command(build_name, top, coverage)
+        self.settings = [self.command, [f"OPT_FAST=-O{opt}", f"LONG_FUNCTION={LONG_FUNCTION}"]]
+        self.binary = self.out / f"V{top}"
+        self.lock = None
+        self.started = 0.0
+        self.verilate_seconds = 0.0
+        self.compile_seconds = 0.0
+        self.reused = False
+        self.timed_out = False
+
+    def release(self):
+        if self.lock is not None:
+            self.lock.close()
+            self.lock = None
+
+    # Take the lock, then reuse or verilate. True when the build can go on.
+    def verilate(self):
+        self.out.mkdir(parents=True, exist_ok=True)
+        self.lock = open(self.out.parent / f"{self.top}.lock", "w")
+        fcntl.flock(self.lock, fcntl.LOCK_EX)
+        stamp = self.out / STAMP
+        if stamp.is_file() and self.binary.is_file() \
+                and stamp.read_text() == build_stamp(self.out, self.top, self.settings):
+            self.reused = True
+            self.release()
+            return True
+        stamp.unlink(missing_ok=True)
+        for needed in (RTL_LISTS[self.name], TB_DIR / f"{self.top}.f"):
+            if not needed.is_file():
+                self.log_path.write_text(f"missing file list {needed}\n")
+                self.release()
+                return False
+
+        self.started = time.time()
+        start = time.monotonic()
+        code, self.timed_out = run_logged(self.command, self.log_path, BUILD_TIMEOUT)
+        self.verilate_seconds = time.monotonic() - start
+        if code != 0 or self.timed_out:
+            self.release()
+            return False
+        return True
+
+    # Compile, and stamp the build unless an input changed since Verilator started
+    def compile(self, jobs):
+        env = cache_env()
+        command = compile_command(relative(self.out), self.top, jobs, self.opt, env)
+        left = max(1, BUILD_TIMEOUT - int(self.verilate_seconds))
+        start = time.monotonic()
+        code, self.timed_out = run_logged(command, self.log_path, left, append=True, env=env)
+        self.compile_seconds = time.monotonic() - start
+        ok = (code == 0) and not self.timed_out and self.binary.is_file()
+        if ok:
+            stamp = build_stamp(self.out, self.top, self.settings, since=self.started)
+            if stamp is not None:
+                (self.out / STAMP).write_text(stamp)
+        self.release()
+        return ok
 
 
 # List the generated files that hold a coroutine longer than LONG_FUNCTION lines
@@ -303,8 +412,9 @@ def run_test(test, timeout_override, coverage):
 class Scheduler:
     """Run builds and tests on a fixed number of cores, longest first.
 
-    A build holds several cores while its C++ compiles, a test holds one. A
-    test becomes ready when its testbench is built. Among the ready tasks the
+    A build holds one core while Verilator runs and then several while its
+    C++ compiles, and a test holds one. A test becomes ready when its
+    testbench is built. Among the ready tasks the
     longest expected one starts first, and a shorter one fills cores that the
     longest cannot use yet.
     """
@@ -384,9 +494,23 @@ def main():
                         help=f"C++ optimization level (default: {DEFAULT_OPT})")
     parser.add_argument("--no-coverage", action="store_true",
                         help="build the top-level testbench without coverage counters")
+    parser.add_argument("--work", type=Path,
+                        help="folder for logs, coverage data and verdicts (default: build/test)")
+    parser.add_argument("--builds-done", type=Path,
+                        help="file to write once every build has finished")
     args = parser.parse_args()
     started = time.monotonic()
     coverage = not args.no_coverage
+    if args.work:
+        global LOG_DIR, COVERAGE_DIR, RESULTS, DURATIONS
+        work = args.work.resolve()
+        LOG_DIR = work / "logs"
+        COVERAGE_DIR = work / "coverage"
+        RESULTS = work / "results.json"
+        DURATIONS = work / "durations.json"
+    if args.builds_done:
+        args.builds_done = args.builds_done.resolve()
+        args.builds_done.unlink(missing_ok=True)
 
     if args.rtl_list:
         RTL_LISTS["default"] = RTL_LISTS["macros"] = args.rtl_list.resolve()
@@ -450,48 +574,64 @@ def main():
                     say(f"  {where} {label} {test.name}: {reason}, log {relative(log_path)}")
         return done
 
-    def build_done(pair):
+    def build_done(build):
+        pair = (build.name, build.top)
+
         def done(result):
-            if result[0] is None:
-                result = (False, build_dir(*pair) / "build.log", 0.0, False)
-            ok, log_path, seconds, timed_out = result
-            built[pair] = (ok, log_path, seconds)
+            ok = result is True
+            build.release()
+            built[pair] = build
             with print_lock:
-                state = "built" if ok else "BUILD FAILED"
-                if timed_out:
-                    state += f", stopped by the wall-clock limit of {BUILD_TIMEOUT} s,"
-                say(f"  {state} {pair[0]}/{pair[1]} in {seconds:.0f} s"
-                    + ("" if ok else f", log {relative(log_path)}"))
+                if build.reused:
+                    state = "up to date"
+                elif ok:
+                    state = (f"built in {build.verilate_seconds:.0f} s + "
+                             f"{build.compile_seconds:.0f} s (Verilator + C++)")
+                else:
+                    state = "BUILD FAILED"
+                    if build.timed_out:
+                        state += f", stopped by the wall-clock limit of {BUILD_TIMEOUT} s,"
+                    state += f" log {relative(build.log_path)}"
+                say(f"  {pair[0]}/{pair[1]} {state}")
+                if args.builds_done and len(built) == len(pairs):
+                    args.builds_done.write_text("every build finished\n")
             for test in by_pair[pair]:
                 if ok:
                     scheduler.add(expected(test), 1,
                                   lambda test=test: run_test(test, args.timeout, coverage),
                                   test_done(test))
                 else:
-                    results[test.name] = ("build failed", log_path, 0.0)
+                    results[test.name] = ("build failed", build.log_path, 0.0)
                     with print_lock:
                         counter["done"] += 1
                         say(f"  [{counter['done']}/{runnable}] FAIL {test.name}: build failed")
         return done
 
-    # Start the heavy testbenches first with half the cores each. Rank every
-    # other build by its own time plus its longest test, so that the long
-    # top-level tests start before the unit testbenches are built.
-    # Below four cores a unit build holds one core but compiles on two, so
-    # that two of them overlap while each runs Verilator alone.
+    def verilated(build, cost, hold, jobs):
+        def done(result):
+            if result is True and not build.reused:
+                scheduler.add(cost, hold, lambda: build.compile(jobs), build_done(build))
+            else:
+                build_done(build)(result)
+        return done
+
+    # Verilator runs on one core, so every build holds one core while it
+    # verilates. Start the heavy testbenches first, and give their compiles
+    # half the cores each. Rank every other build by its own time plus its
+    # longest test, so that the long top-level tests start before the unit
+    # testbenches are built. Below four cores a compile holds one core but
+    # runs two jobs, so that a core never waits for two to come free.
     for pair in pairs:
         longest = max(expected(t) for t in by_pair[pair])
         if pair in heavy:
-            share = max(2, cores // max(1, len(heavy)))
-            jobs = share
+            jobs = max(2, cores // max(1, len(heavy)))
             cost = 1e9 + longest
         else:
             jobs = min(2, cores)
-            share = jobs if cores >= 4 else 1
             cost = UNIT_BUILD_TIME + longest
-        scheduler.add(cost, share,
-                      lambda pair=pair, jobs=jobs: build(*pair, jobs, args.opt, coverage),
-                      build_done(pair))
+        hold = jobs if cores >= 4 else 1
+        build = Build(*pair, args.opt, coverage)
+        scheduler.add(cost, 1, build.verilate, verilated(build, cost, hold, jobs))
     scheduler.run()
 
     # Record the times for the next run and the verdicts for the coverage run
@@ -506,7 +646,10 @@ def main():
     RESULTS.write_text(json.dumps(verdicts, indent=1, sort_keys=True) + "\n")
 
     # Summarize
-    say("build times: " + ", ".join(f"{b}/{t} {built[(b, t)][2]:.0f} s" for b, t in pairs))
+    say("build times: " + ", ".join(
+        f"{b}/{t} " + ("reused" if built[(b, t)].reused else
+                       f"{built[(b, t)].verilate_seconds + built[(b, t)].compile_seconds:.0f} s")
+        for b, t in pairs))
     say(f"finished in {time.monotonic() - started:.0f} s")
     passed = [t for t in tests if results[t.name][0] is None]
     failed = [t for t in tests if results[t.name][0] is not None]
