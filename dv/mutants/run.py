@@ -78,29 +78,34 @@ def make_copy(row):
     return copy
 
 
-# Build and run tests in a copy exactly as make test does, so that every
+# Build and run tests in a tree exactly as make test does, so that every
 # object file that a fault leaves unchanged comes out of the shared ccache
-def runner(copy, jobs, names, timeout):
+def runner(tree, jobs, names, timeout, log_path, options=()):
     patterns = [f"[{name[0]}]{name[1:]}" for name in names]
-    command = [sys.executable, "dv/run_tests.py", "--jobs", str(jobs), *patterns]
+    command = [sys.executable, "dv/run_tests.py", "--jobs", str(jobs), *options, *patterns]
     if timeout:
         command += ["--timeout", str(timeout)]
     env = dict(os.environ)
     env.setdefault("CCACHE_DIR", str(run_tests.CACHE_DIR))
-    result = subprocess.run(command, cwd=copy, capture_output=True, text=True,
+    result = subprocess.run(command, cwd=tree, capture_output=True, text=True,
                             stdin=subprocess.DEVNULL, env=env)
     output = result.stdout + result.stderr
-    (copy / "run.log").write_text(output)
+    log_path.write_text(output)
     return output
 
 
-# Build every testbench that the table names once, unmutated, and run its
-# tests, because a kill means nothing when the test fails without the fault
+# Run every test that the table names on the unmutated tree, because a kill
+# means nothing when the test fails without the fault. The testbenches are
+# those of make test in build/test: a build that make test has made (or is
+# making) is reused, and one that it has not is made there for it to reuse.
+# Only the logs and verdicts go to build/mutants/reference.
 def run_reference(names, jobs, timeout):
-    copy_tree(REFERENCE)
-    runner(REFERENCE, jobs, names, timeout)
+    shutil.rmtree(REFERENCE, ignore_errors=True)
+    REFERENCE.mkdir(parents=True)
+    verdict_file = REFERENCE / "results.json"
+    runner(ROOT, jobs, names, timeout, REFERENCE / "run.log", ["--work", str(REFERENCE)])
     try:
-        verdicts = json.loads((REFERENCE / "build" / "test" / "results.json").read_text())
+        verdicts = json.loads(verdict_file.read_text())
     except (OSError, ValueError):
         verdicts = {}
     return {name: verdicts.get(name, "not run") for name in names}
@@ -108,7 +113,7 @@ def run_reference(names, jobs, timeout):
 
 def run_mutant(row, jobs, timeout):
     copy = make_copy(row)
-    output = runner(copy, jobs, [row["test"]], timeout)
+    output = runner(copy, jobs, [row["test"]], timeout, copy / "run.log")
     if "BUILD FAILED" in output:
         return "no build"
     summary = re.findall(r"^(\d+) passed, (\d+) failed$", output, re.M)
