@@ -84,6 +84,15 @@ VERILATOR_FLAGS = [
 DEFAULT_OPT = 1
 LONG_FUNCTION = 20000
 
+# The preload writes every rule entry from a block of its own, about 18 MB of
+# straight-line C++ in functions of their own that run once per test. gcc
+# took 104 s for one 2.9 MB file of them at -O1 and 25 s at -O0, so a file
+# is compiled at -O0 when nearly all its lines sit in functions in which at
+# least ONCE_SHARE of the lines name the preload.
+ONCE_PATTERN = "preload"
+ONCE_SHARE = 0.2
+ONCE_FILE_SHARE = 0.95
+
 # Compile through ccache when it is installed. The cache sits in the build
 # folder, because CI runs with an empty HOME, and a mutant copy of the tree is
 # pointed at the cache of the tree it was copied from.
@@ -230,16 +239,17 @@ def compile_command(out, top, jobs, opt, env):
         command.append("OBJCACHE=ccache")
 
     # The precompiled header is built at the other level, so gcc refuses it
-    # for these files, and they read the plain header instead. The settings
-    # are private, or make would pass them on to the header when it builds
-    # the header for one of these files. Each of them is one compiler job of
-    # minutes, so it is named first to start first.
-    long_files = long_function_files(out)
-    for name in long_files:
+    # for the files compiled at -O0, and they read the plain header instead.
+    # The settings are private, or make would pass them on to the header when
+    # it builds the header for one of these files. The longest of them take
+    # minutes, so they are named first to start first.
+    names = unoptimized_files(out)
+    for name in names:
         target = f"{name[:-4]}.o"
         command += ["--eval", f"{target}: override private OPT_FAST = -O0",
                     "--eval", f"{target}: override private VK_PCH_I_FAST = -include V{top}__pch.h"]
-    return command + [f"{name[:-4]}.o" for name in long_files] + [f"V{top}"]
+    names.sort(key=lambda name: -(Path(out) / name).stat().st_size)
+    return command + [f"{name[:-4]}.o" for name in names] + [f"V{top}"]
 
 
 @functools.lru_cache(maxsize=None)
@@ -295,7 +305,8 @@ class Build:
         self.out = build_dir(build_name, top)
         self.log_path = self.out / "build.log"
         self.command = build_command(build_name, top, coverage)
-        self.settings = [self.command, [f"OPT_FAST=-O{opt}", f"LONG_FUNCTION={LONG_FUNCTION}"]]
+        self.settings = [self.command, [f"OPT_FAST=-O{opt}", f"LONG_FUNCTION={LONG_FUNCTION}",
+                                        f"ONCE={ONCE_PATTERN} {ONCE_SHARE} {ONCE_FILE_SHARE}"]]
         self.binary = self.out / f"V{top}"
         self.lock = None
         self.started = 0.0
@@ -320,7 +331,11 @@ class Build:
             self.reused = True
             self.release()
             return True
-        stamp.unlink(missing_ok=True)
+
+        # Start from an empty folder, because make does not see a changed
+        # setting, and ccache still serves every object that did not change
+        shutil.rmtree(self.out)
+        self.out.mkdir()
         for needed in (RTL_LISTS[self.name], TB_DIR / f"{self.top}.f"):
             if not needed.is_file():
                 self.log_path.write_text(f"missing file list {needed}\n")
@@ -353,23 +368,27 @@ class Build:
         return ok
 
 
-# List the generated files that hold a coroutine longer than LONG_FUNCTION lines
-def long_function_files(out):
+# List the generated files to compile at -O0: those holding a coroutine
+# longer than LONG_FUNCTION lines, and those of the preload's functions
+def unoptimized_files(out):
     names = []
     start = re.compile(r"^\S.*\) \{$")
     for path in sorted(out.glob("*.cpp")):
         if path.name.endswith("__Slow.cpp"):
             continue
-        length = None
+        functions = []
         with open(path, errors="replace") as source:
             for text in source:
                 if start.match(text):
-                    length = 0 if text.startswith("VlCoroutine ") else None
-                if length is not None:
-                    length += 1
-                    if length > LONG_FUNCTION:
-                        names.append(path.name)
-                        break
+                    functions.append([text.startswith("VlCoroutine "), 0, 0])
+                if functions:
+                    functions[-1][1] += 1
+                    functions[-1][2] += ONCE_PATTERN in text
+        lines = sum(length for _, length, _ in functions)
+        once = sum(length for _, length, hits in functions if hits >= ONCE_SHARE * length)
+        if any(coroutine and length > LONG_FUNCTION for coroutine, length, _ in functions) \
+                or (lines and once >= ONCE_FILE_SHARE * lines):
+            names.append(path.name)
     return names
 
 
