@@ -269,7 +269,7 @@ gate-reset: $(GATE_NETLIST)
 # more than twice the compile time, while the test runs for under a minute.
 GATE_OBJ := $(GATE_DIR)/obj
 GATE_VERILATOR_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique --timescale 1ns/1ps -fno-dfg
+	--x-assign unique --x-initial unique --timescale 1ns/1ps -fno-dfg +define+CAY_TB_NETLIST
 
 gate-test: $(GATE_FUNCTIONAL) $(GATE_PKG)
 	@echo "== gate-test: Verilator, top-level test $(GATE_TEST) on the netlist, $(GATE_OVERRIDES)"

@@ -52,16 +52,6 @@ Targets and checks
        violation at 20 % of the first pass, but was stopped there when its
        memory reached 10.7 GB. Best figures after clock tree synthesis: setup
        +249.0 ps (WC), hold +12.4 ps (WC) and 0.0 ps (BC).
-   * - Rule bank layout
-     - Missed after two attempts (``make pnr-cay_tcam_bank``). The first, on
-       a 70 um die at 50 %, was stopped in detailed routing at 5,159
-       violations, before any DRC report was written, so the violation types
-       are not known. Its floorplan showed the 553 pins packed in a few
-       clusters, 69 of them in the 10 um at one corner. The second, on a 100 um die with the
-       pins spread, had no global routing overflow and no violation at 20 %
-       of the first detailed routing pass when it was stopped unfinished.
-       Best figures after clock tree synthesis: setup +573.1 ps (WC), hold
-       +22.8 ps (BC).
    * - Key front end and update engine layouts
      - Missed after two attempts each. The key front end at 45 % was killed
        for memory (6.5 GB) in its first detailed routing pass, and its second

@@ -1193,13 +1193,14 @@ thread per run except the trie stage (two).
      - stopped at 20 % of the first pass, no violations
      - 105 min, 10.7 GB
    * - ``cay_tcam_bank``
-     - 8 entries, 100 x 100 um
-     - 14,438
-     - 573.1 / 586.6
-     - 52.2 / 22.8
+     - 8 entries, 74 x 74 um (48 %)
+     - 15,730
+     - 568.2 / 598.9 (routed)
+     - 40.5 / 41.2 (routed)
      - 0
-     - stopped at 20 % of the first pass, no violations
-     - 96 min, 3.8 GB
+     - 0 violations after seven passes (5,783 after the first), 15,125
+       nets routed, passed
+     - 133 min with 8 threads, 7.3 GB
 
 Recovery and removal were reported after clock tree synthesis for every unit
 above and met at both corners, the lowest removal slack being +23.1 ps (update

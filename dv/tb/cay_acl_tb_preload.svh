@@ -36,7 +36,16 @@
       fail($sformatf("preload: %0d table(s) or rule(s) differ between the epochs", apart));
   endfunction
 
-`ifndef CAY_USE_MACROS
+  // Write the tables of the RTL only. The macro models and a synthesized
+  // netlist have none of the hierarchy that the preload writes.
+`ifdef CAY_USE_MACROS
+  `define CAY_TB_NO_PRELOAD
+`endif
+`ifdef CAY_TB_NETLIST
+  `define CAY_TB_NO_PRELOAD
+`endif
+
+`ifndef CAY_TB_NO_PRELOAD
   // Store words behind the array's address scramble
   `define CAY_TB_PRELOAD_SRAM(mem_path, image, index) \
     mem_path.gen_flops.mem_q[index] = (image) ^ mem_path.gen_flops.pattern(index);
@@ -247,8 +256,8 @@
     cay_axi_write_t ahead[$];
     cay_axi_write_t behind[$];
     logic [31:0] engine;
-`ifdef CAY_USE_MACROS
-    fail("preload needs the behavioural SRAM models, not the macro build");
+`ifdef CAY_TB_NO_PRELOAD
+    fail("preload needs the RTL with behavioural SRAM models");
     ok = 1'b0;
     return;
 `endif

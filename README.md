@@ -181,7 +181,7 @@ after clock tree synthesis in any of them:
 | `cay_trie_root` | full size, 2,520 pins, 140 um square die, 39,436 cells, 4,561 um2 at 24 % | stopped unfinished after 43 minutes, in global routing; after clock tree synthesis setup +495.5 ps (WC), +899.2 ps (BC), hold +24.8 ps (WC), +10.8 ps (BC) | `make pnr-cay_trie_root` |
 | `cay_trie_result` | 2,048 of 16,384 entries, 2 macros, 126 x 192 um die, 794 cells, 6,984 um2 at 30 % | stopped unfinished after 82 minutes, in the fourth detailed routing pass (9 violations after the third); no global routing overflow; after clock tree synthesis setup +729.5 ps (WC), +1,202.7 ps (BC), hold +40.0 ps (WC), +37.6 ps (BC); 4.3 GB | `make pnr-cay_trie_result` |
 | `cay_trie_stage` | 256 words, 4 macros, 230 x 206 um die, 14,150 cells, 12,875 um2 at 28 % | no global routing overflow (30 in the study of the earlier floorplan, 8,210 in its full run); stopped at 20 % of the first detailed routing pass with no violations, when its memory had reached 10.7 GB, after 105 minutes; after clock tree synthesis setup +249.0 ps (WC), +919.0 ps (BC), hold +12.4 ps (WC), 0.0 ps (BC) | `make pnr-cay_trie_stage` |
-| `cay_tcam_bank` | 8 of 128 entries, 100 um square die, 14,438 cells, 2,316 um2 at 24 % | stopped unfinished after 96 minutes at 20 % of the first detailed routing pass, with no violations (5,159 in the earlier floorplan); no global routing overflow; after clock tree synthesis setup +573.1 ps (WC), +586.6 ps (BC), hold +52.2 ps (WC), +22.8 ps (BC); 3.8 GB | `make pnr-cay_tcam_bank` |
+| `cay_tcam_bank` | 8 of 128 entries, 553 pins, 74 um square die, 15,730 cells, 2,461 um2 at 48 % | passed: 15,125 nets routed, none unrouted, no overflow, 0 DRC; setup +568.2 ps (WC), +598.9 ps (BC); hold +40.5 ps (WC), +41.2 ps (BC); recovery +1,626.5 ps and removal +38.5 ps (WC); 133 minutes with 8 threads on a machine shared with tests, synthesis and a second layout, 7.3 GB | `make pnr-cay_tcam_bank PNR_CORES=8` |
 
 Gate level, on the netlist of the `small` build (one bank of 16 rules, 64
 trie words per stage, 256 results, no source trie, ranges or counters). The
