@@ -29,43 +29,30 @@ Targets and checks
        columns. The margin must be checked again on a routed full-size
        stage.
    * - Layout (``make pnr``)
-     - Missed. The register window passes at full size and the port range
-       encoder passed in an earlier run. No other unit completed detailed
-       routing. The trie result table (2,048 entries) was stopped in its
-       fourth detailed routing pass with 9 violations left after the third.
-       The key front end, the trie stage (256 words) and the rule bank (8
-       entries) were stopped in the first pass with no violations so far, and
-       the trie root in global routing, each after 43 to 122 minutes on a
-       machine shared with other work. The update engine was killed for
-       memory in its first detailed routing pass. Every unit that reached
-       global routing has no overflow, and none has a negative setup, hold,
-       recovery or removal slack after clock tree synthesis. The resolve was
-       not run. Figures are in the layout section of ``verification.rst``.
-   * - Trie stage layout
-     - Missed after three attempts (``make pnr-cay_trie_stage``). The first
-       stopped in clock tree synthesis at the hold buffer limit, and the
-       second in global routing with 8,210 overflows at 35 % utilization.
-       Its reports showed the macros in one row on the die edge, two pin
-       edges 4 um from a neighbour's back, and half the pins packed under the
-       macro row. With the macros in facing columns, a larger die and spread
-       pins, the third has no global routing overflow and no detailed routing
-       violation at 20 % of the first pass, but was stopped there when its
-       memory reached 10.7 GB. Best figures after clock tree synthesis: setup
-       +249.0 ps (WC), hold +12.4 ps (WC) and 0.0 ps (BC).
-   * - Key front end and update engine layouts
-     - Missed after two attempts each. The key front end at 45 % was killed
-       for memory (6.5 GB) in its first detailed routing pass, and its second
-       run on a 160 um die was stopped at the start of detailed routing. The
-       update engine did not fit its 3,253 pins on the 45 % die (2,852
-       positions), and its second run on a 180 um die was killed for memory
-       (8.9 GB) at 10 % of the first detailed routing pass. Both have no
-       global routing overflow. The update engine was laid out from the RTL
-       before the slot bus register copies.
+     - Missed. On the current RTL the rule bank (8 entries) and the trie
+       stage (64 words) pass. The port change altered the RTL of every
+       other unit, so the earlier passes of the register window and the port
+       range encoder no longer count, and the key front end, update engine,
+       trie root, trie result table and resolve have not been laid out since.
+       Before the change, the front end, the trie root and the trie result
+       table were stopped unfinished and the update engine was killed for
+       memory, each with no global routing overflow and no negative slack
+       after clock tree synthesis. The resolve has never been laid out.
+       Figures are in the layout section of ``verification.rst``.
+   * - Trie stage at 256 words
+     - Missed after three attempts on the RTL before the port change
+       (``make pnr-cay_trie_stage`` with ``Words 256``). The last, on a 230 x
+       206 um die at 28 %, had no global routing overflow and no violation at
+       20 % of the first detailed routing pass, but was stopped there at
+       10.7 GB. The stage is now laid out at 64 words on four
+       ``fakeram7_64x256`` macros, where it passes.
    * - Detailed routing memory
-     - On the pin-heavy units detailed routing needs several GB more than
-       the cell count suggests and grows as the first pass proceeds (about
-       0.6 GB per per cent on the trie stage). The cause has not been found.
-       Two such runs cannot share a 23 GB machine with other work.
+     - Detailed routing memory follows die area. The row power vias of the
+       whole die sit in the router's region query, so the pin-sized dies of
+       the earlier runs (8 % to 28 % utilization) needed several GB more than
+       their cells. The 64-word trie stage still peaks at 10.3 GB on its
+       144 um die, which its 2,601 pins set, so two such runs cannot share
+       the machine with other work.
    * - Gate-level checks (``make gate-test``, ``make gate-reset``)
      - Passed on the ``small`` build only (one bank of 16 rules, 64 trie
        words per stage, 256 results, no source trie, ranges or counters).
@@ -77,15 +64,17 @@ Targets and checks
        ``verification.rst``). The vendor models run only in the Icarus reset
        check, which watches the control outputs and sends no keys, and the
        Liberty functions were not compared with the vendor models cell by
-       cell. The test's build takes 13 minutes on two cores of a shared
-       machine and 5.7 GB in Verilator. A deliberate fault in the netlist's
-       compare of destination label bit 1 was not caught, because that bit
+       cell. The test's build takes 26 minutes on two jobs of a shared
+       machine and 5.7 GB in Verilator. The preload of the top-level
+       testbench writes the RTL's hierarchy, which a netlist lacks, so the
+       gate-level build leaves it out (``CAY_TB_NETLIST``). Without that the
+       gate-level build had failed since the preload was added. A
+       deliberate fault in the netlist's compare of destination label bit 1
+       was not caught, because that bit
        counts only for labels of 19 or 20 bits and ``small_classify`` makes
        shorter ones.
-       The 64-word trie stages are tiled from 27 ``fakeram7_2048x39`` macros
-       each, because ``cay_sram_array`` tiles only the 256 x 256 and 2048 x
-       39 one-port macros, so the area of this netlist says nothing about a
-       64-word stage. ``fakeram7_64x256`` would fit one.
+       The 64-word trie stages now map to four ``fakeram7_64x256`` macros
+       each.
        ``small_classify`` makes no label of 19 or 20 bits, so a netlist
        fault in the compare of the label bits that only such labels use was
        not caught when planted on a copy of the netlist. An inverted result

@@ -1127,11 +1127,15 @@ reports before being run again.
   it wrote a DRC report, so the violation types are not known. The bank is
   now laid out on a 100 um die with the pins spread.
 
-The table gives the last run of each unit. Slacks are in ps after clock tree
-synthesis from ``cay_cts_corners.rpt`` (setup and hold at WC / BC), because
-only the register window reached the final report. Cells are counted after
-detailed placement. Run times are wall times on a shared machine, with one
-thread per run except the trie stage (two).
+The table gives the last run of each unit. Slacks are in ps (setup and hold
+at WC / BC), from the routed design where a run finished and otherwise after
+clock tree synthesis from ``cay_cts_corners.rpt``. Cells are counted after
+detailed placement. Run times are wall times on a shared machine. The rule
+bank and the trie stage were run on the current RTL with 8 threads
+(``PNR_CORES=8``), the second started while the first was in detailed routing,
+beside the tests and full-size synthesis. Every other row was run on the RTL
+before the port change with one thread, so it no longer counts for that unit
+and must be run again.
 
 .. list-table:: Layout results
    :header-rows: 1
@@ -1185,13 +1189,14 @@ thread per run except the trie stage (two).
      - stopped in the fourth pass, 9 violations after the third
      - 82 min, 4.3 GB
    * - ``cay_trie_stage``
-     - 256 words, 230 x 206 um
-     - 14,150 and 4 macros
-     - 249.0 / 919.0
-     - 12.4 / 0.0
+     - 64 words, 144 x 144 um (39 % with the macros)
+     - 17,201 and 4 macros
+     - 313.2 / 1,135.3 (routed)
+     - 34.8 / 23.8 (routed)
      - 0
-     - stopped at 20 % of the first pass, no violations
-     - 105 min, 10.7 GB
+     - 0 violations after six passes (3,976 after the first), 16,371 nets
+       routed, passed
+     - 88 min with 8 threads, 10.3 GB
    * - ``cay_tcam_bank``
      - 8 entries, 74 x 74 um (48 %)
      - 15,730
@@ -1202,18 +1207,18 @@ thread per run except the trie stage (two).
        nets routed, passed
      - 133 min with 8 threads, 7.3 GB
 
-Recovery and removal were reported after clock tree synthesis for every unit
-above and met at both corners, the lowest removal slack being +23.1 ps (update
-engine, BC). The port range encoder passed in an earlier run (figures in
-``README.md``) and the resolve was not run. No path failed after placement,
-so no RTL change was needed for layout. The tightest setup path after clock
-tree synthesis is the trie stage's access cycle into the macro address pins
-(+249.0 ps at WC).
+Recovery and removal were reported and met at both corners for every unit
+above. No path failed after placement, so no RTL change was needed for
+layout. The tightest setup path of the current runs is the trie stage's access
+cycle into the macro address pins (+313.2 ps at WC after routing).
 
-Detailed routing needs far more memory on these dies than their cell count
-suggests. The trie stage grew by about 0.6 GB for each per cent of the first
-pass and reached 10.7 GB at 20 %, the update engine was killed at 8.9 GB and
-the first key front end run at 6.5 GB. The cause has not been found.
+Detailed routing memory follows die area more than cells. The router's region
+query holds the M1 and V1 shapes of the row power rails and their vias, which
+grow with the die. The rule bank on a 100 um die (24 %) held 1.0 million V1
+shapes for 14,438 cells. On its 74 um die it held 0.56 million for 15,730
+cells, peaked at 7.3 GB and finished. The 64-word trie stage on its 144 um
+die held 1.05 million V1 shapes and peaked at 10.3 GB, about what the
+256-word stage on its 230 x 206 um die had reached at 20 % of its first pass.
 
 Gate level
 ----------
@@ -1262,33 +1267,29 @@ average of 8 to 20, so wall times exceed CPU times.
      - Value
      - Measured by
    * - Cells
-     - 349,100, of which 33,837 flops, 18 clock gate latches and 409
+     - 348,049, of which 35,230 flops, 23 clock gate latches, 60
+       ``fakeram7_64x256`` macros (four per trie stage) and 4
        ``fakeram7_2048x39`` macros
-     - ``make gate-test`` (synthesis report)
-   * - Cells in distinct modules
-     - 154,117 (the 15 trie stages and the 16 rule entries are one module
-       each)
-     - ``make gate-test`` (synthesis report)
+     - ``make gate-reset`` (synthesis report)
    * - Synthesis
-     - 609 s, 372 s CPU, 0.43 GB
-     - ``make gate-test``
+     - 1,074 s, 529 s CPU, 0.42 GB, beside two layout runs
+     - ``make gate-reset``
    * - Functional netlist (Yosys)
-     - 72 s, 1.8 GB
+     - 179 s, 1.8 GB
      - ``make gate-test``
    * - Verilator
-     - 394 s, 388 s CPU, 5.7 GB
+     - 586 s, 481 s CPU, 5.7 GB
      - ``make gate-test``
    * - C++ compile, two jobs at ``-O0``
-     - 401 s, 789 s CPU, 2.2 GB
+     - 981 s, 767 s CPU, 2.2 GB, beside ``.ci/run``
      - ``make gate-test``
    * - ``small_classify``
-     - passed at seed 1 in 64 s, 3,001 keys with no mismatch. Run again at
-       the seed of ``acl_small_classify``, it checked the same 3,181 keys in
-       the same 10,342 cycles, with the same 1,867 hits, as that test on the
-       RTL
-     - ``make gate-test``, then its binary
+     - passed at the seed of ``acl_small_classify`` in 79 s: 3,181 results
+       with 1,867 hits and no mismatch, 16 of them checked at exactly 44
+       cycles
+     - ``make gate-test``
    * - Icarus build and run
-     - 539 s and 93 s, 3.6 GB
+     - 187 s and 275 s, 3.6 GB
      - ``make gate-reset``
    * - Reset from X
      - passed: every control output known in reset and after it, and

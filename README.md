@@ -160,38 +160,39 @@ Layout (`make pnr`). The block is far past what one layout run can take, so
 `make pnr` lays out units one at a time at the sizes of `syn/units.mk`, from
 one `syn/config.mk` and one `syn/cay_acl.sdc`, and checks each with
 `syn/check_pnr.py`. Units without a size parameter are laid out at full size.
-A trie stage is laid out with 256 words (one row of four 256 x 256 macros
-instead of four rows) and the trie result table with 2,048 of its 16,384
+A trie stage is laid out with 64 words (four 64 x 256 macros instead of
+sixteen 256 x 256 macros) and the trie result table with 2,048 of its 16,384
 entries (one row of two 2048 x 39 macros instead of eight), because only the
 row select differs. A rule bank is laid out with 8 of its 128 entries, which
-are all alike. Most units have far more pins than their cells need edge for,
-so they get a die sized for the pins, and the trie macros are placed in two
-columns with their pin edges facing the logic (layout section of
-`doc/verification.rst`). Two units have passed. The other runs were stopped
-unfinished or ran out of memory in detailed routing, with no negative slack
-after clock tree synthesis in any of them:
+are all alike. Each unit's ports carry only what it uses, and each die is
+sized for its cells at about 40 % to 50 % utilization unless its pins need
+more edge (layout section of `doc/verification.rst`). On the current RTL two
+units pass, the rule bank and the trie stage. The port change altered the
+RTL of every other unit, so the earlier passes of the register window and
+the port range encoder no longer count, and the other units have not been
+run since:
 
 | Unit | Size | Result | Measured by |
 |------|------|--------|-------------|
-| `cay_key_frontend` | full size, 2,879 pins, 160 um square die, 29,018 cells, 4,113 um2 at 17 % | stopped unfinished after 122 minutes, at the start of detailed routing; no global routing overflow; after clock tree synthesis setup +709.3 ps (WC), +1,142.7 ps (BC), hold +1.4 ps (WC), +3.8 ps (BC). The first run on a 94 um die (45 %) was killed for memory in detailed routing at 6.5 GB | `make pnr-cay_key_frontend` |
-| `cay_port_range` | full size, 11,790 cells, 1,398 um2 at 47 % | passed in an earlier run, not repeated: 11,205 nets routed, none unrouted, 0 DRC; setup +844.1 ps (WC), +1,308.4 ps (BC); hold +64.1 ps (WC), +28.5 ps (BC); recovery +1,177.0 ps and removal +52.9 ps (WC); 33 minutes, 3.7 GB | `make pnr-cay_port_range` |
-| `cay_update_engine` | full size, RTL before the slot bus copies, 3,253 pins, 180 um square die, 19,009 cells, 2,483 um2 at 8 % | killed for memory at 8.9 GB in the first detailed routing pass (no violations at 10 %), after 95 minutes; no global routing overflow; after clock tree synthesis setup +804.1 ps (WC), +1,156.9 ps (BC), hold +27.7 ps (WC), 0.0 ps (BC). The first run at 45 % stopped in pin placement (3,253 pins, 2,852 positions) | `make pnr-cay_update_engine` |
-| `cay_reg_window` | full size, 17,373 cells, 2,265 um2 at 48 % of a 5,058 um2 die | passed: 17,619 nets routed, none unrouted, no overflow, 0 DRC; setup +651.8 ps (WC), +1,118.7 ps (BC); hold +36.9 ps (WC), +37.4 ps (BC); recovery +1,449.1 ps and removal +33.0 ps (WC); 98 minutes, 5.2 GB | `make pnr-cay_reg_window` |
-| `cay_resolve` | full size, 4,307 pins, 18 macros, 240 um square die | not run | `make pnr-cay_resolve` |
-| `cay_trie_root` | full size, 2,520 pins, 140 um square die, 39,436 cells, 4,561 um2 at 24 % | stopped unfinished after 43 minutes, in global routing; after clock tree synthesis setup +495.5 ps (WC), +899.2 ps (BC), hold +24.8 ps (WC), +10.8 ps (BC) | `make pnr-cay_trie_root` |
-| `cay_trie_result` | 2,048 of 16,384 entries, 2 macros, 126 x 192 um die, 794 cells, 6,984 um2 at 30 % | stopped unfinished after 82 minutes, in the fourth detailed routing pass (9 violations after the third); no global routing overflow; after clock tree synthesis setup +729.5 ps (WC), +1,202.7 ps (BC), hold +40.0 ps (WC), +37.6 ps (BC); 4.3 GB | `make pnr-cay_trie_result` |
-| `cay_trie_stage` | 256 words, 4 macros, 230 x 206 um die, 14,150 cells, 12,875 um2 at 28 % | no global routing overflow (30 in the study of the earlier floorplan, 8,210 in its full run); stopped at 20 % of the first detailed routing pass with no violations, when its memory had reached 10.7 GB, after 105 minutes; after clock tree synthesis setup +249.0 ps (WC), +919.0 ps (BC), hold +12.4 ps (WC), 0.0 ps (BC) | `make pnr-cay_trie_stage` |
 | `cay_tcam_bank` | 8 of 128 entries, 553 pins, 74 um square die, 15,730 cells, 2,461 um2 at 48 % | passed: 15,125 nets routed, none unrouted, no overflow, 0 DRC; setup +568.2 ps (WC), +598.9 ps (BC); hold +40.5 ps (WC), +41.2 ps (BC); recovery +1,626.5 ps and removal +38.5 ps (WC); 133 minutes with 8 threads on a machine shared with tests, synthesis and a second layout, 7.3 GB | `make pnr-cay_tcam_bank PNR_CORES=8` |
+| `cay_trie_stage` | 64 words, 2,601 pins, 4 macros, 144 um square die, 17,201 cells, 7,871 um2 at 39 % | passed: 16,371 nets routed, none unrouted, no overflow, 0 DRC; setup +313.2 ps (WC), +1,135.3 ps (BC); hold +34.8 ps (WC), +23.8 ps (BC); recovery +1,597.9 ps and removal +69.2 ps (WC); 88 minutes with 8 threads on a shared machine, 10.3 GB | `make pnr-cay_trie_stage PNR_CORES=8` |
+| `cay_reg_window` | full size | not run since the port change; passed before it (17,373 cells, 0 DRC, setup +651.8 ps WC, hold +36.9 ps WC, 98 minutes, 5.2 GB) | `make pnr-cay_reg_window` |
+| `cay_port_range` | full size | not run since the port change; passed before it (11,790 cells, 0 DRC, setup +844.1 ps WC, hold +28.5 ps BC, 33 minutes, 3.7 GB) | `make pnr-cay_port_range` |
+| `cay_key_frontend` | full size, 875 pins | not run since the port change; before it (2,879 pins, 160 um die) stopped at the start of detailed routing after 122 minutes, no overflow, setup +709.3 ps and hold +1.4 ps (WC) after clock tree synthesis | `make pnr-cay_key_frontend` |
+| `cay_update_engine` | full size, 1,125 pins | not run since the port change; before the slot bus copies (3,253 pins, 180 um die) killed for memory at 8.9 GB in the first detailed routing pass, no overflow, setup +804.1 ps and hold 0.0 ps (BC) after clock tree synthesis | `make pnr-cay_update_engine` |
+| `cay_trie_root` | full size, 2,504 pins | not run since the port change; before it stopped in global routing after 43 minutes, setup +495.5 ps and hold +10.8 ps (BC) after clock tree synthesis | `make pnr-cay_trie_root` |
+| `cay_trie_result` | 2,048 of 16,384 entries, 236 pins | not run since the port change; before it (1,240 pins, 126 x 192 um die) stopped in the fourth detailed routing pass with 9 violations after the third, setup +729.5 ps and hold +37.6 ps (BC) after clock tree synthesis | `make pnr-cay_trie_result` |
+| `cay_resolve` | full size, 2,323 pins, 18 macros | never run | `make pnr-cay_resolve` |
 
-Gate level, on the netlist of the `small` build (one bank of 16 rules, 64
-trie words per stage, 256 results, no source trie, ranges or counters). The
-method is in the gate-level section of `doc/verification.rst`:
+Gate level, on the netlist of the current RTL's `small` build (one bank of 16
+rules, 64 trie words per stage, 256 results, no source trie, ranges or
+counters). The method is in the gate-level section of `doc/verification.rst`:
 
 | Check | Result | Measured by |
 |-------|--------|-------------|
-| Synthesis | 349,100 cells in 10 minutes | `make gate-test` |
+| Synthesis | 348,049 cells and 64 x 256 trie macros, 18 minutes on a shared machine | `make gate-reset` |
 | Reset from X in Icarus with the ASAP7 cell models | passed: every control output known in reset and in the 400 cycles after it | `make gate-reset` |
-| `small_classify` under Verilator, each cell replaced by its Liberty function | passed: 3,001 keys with no mismatch in 64 s, after a 13-minute build on two cores | `make gate-test` |
+| `small_classify` under Verilator, each cell replaced by its Liberty function | passed: 3,181 results with no mismatch in 79 s, after a 26-minute build (Verilator 586 s, C++ 981 s) on a shared machine | `make gate-test` |
 
 Release 1.0 is not claimed.
 
