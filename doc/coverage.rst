@@ -88,12 +88,12 @@ all passed. The merge and the report took 1 s.
    * - ``cay_tcam_bank.sv``
      - 11 of 11
      - 8 of 10 (80.0%)
-   * - The other 21 files
-     - 439 of 439
-     - 234 of 234
+   * - The other 22 files
+     - 441 of 441
+     - 238 of 238
    * - Total
-     - 450 of 450 (100.0%)
-     - 242 of 244 (99.2%)
+     - 452 of 452 (100.0%)
+     - 246 of 248 (99.2%)
 
 Both totals are above 90%. Two branch arms are not reached:
 

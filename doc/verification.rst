@@ -537,6 +537,20 @@ there is none, as on a clean clone. A long test must therefore carry a
 ``-O1``, except code that runs once and the one large coroutine that holds the
 top-level test sequences, which are compiled at ``-O0``.
 
+Each build is converted by Verilator and compiled as two steps. A stamp of the
+commands, the tool versions and every file that Verilator read marks a
+finished build, and a lock beside the build folder keeps two runners from
+building one testbench at once. A runner that finds a current stamp reuses
+the build, and one that finds the lock held waits for it. ``make mutants``
+runs its unmutated reference tests on the builds of ``make test`` in this way,
+so every testbench is built once per ``.ci/run``. On fewer than four cores the
+mutants start only when ``make test`` has written that its builds are done.
+The top-level testbench is converted without Verilator's gate optimization
+(``-fno-gate``), which took 290 s of the 420 s of its conversion, and the files
+that hold the preload's straight-line writes are compiled at ``-O0``. The
+preload takes its table images from the testbench's image model of the
+register writes, not from a second decoder of the write stream.
+
 Every Verilator build compiles through ccache when it is installed. The cache
 is kept in ``build/ccache`` with a limit of 2 GB, because CI runs with an
 empty HOME. A clean clone starts with an empty cache, so ``make test`` gains
@@ -554,9 +568,9 @@ change, re-encode and capacity tests took 292 s to 756 s against limits of
 build is stopped after 3,600 s. A test or build stopped this way is reported as
 stopped by the wall-clock limit, never as a hang or a kill.
 
-``make mutants`` first builds every testbench that the table names, unmutated
-and with exactly the flags of ``make test``, and runs the named tests on it. In
-CI this finds the objects of ``make test`` in the cache. It then runs the
+``make mutants`` first runs the tests that the table names on the unmutated
+builds of ``make test``, in ``build/mutants/reference``, and makes in
+``build/test`` any build that ``make test`` has not made. It then runs the
 mutants side by side on one core each, the top-level one first. A mutant build
 runs Verilator on the whole testbench again, but only the generated C++ files
 that the fault changes are compiled. Verilator's default output split already
@@ -667,6 +681,38 @@ tables (Preloaded tables, above). The test wall times of that run add up to
 12,864 s and the mutant times to 6,839 s, each mutant on two cores, so a run on
 two cores needs several hours of work at that load and would not fit the
 two-hour limit of CI.
+
+With the shared builds and the slot registers in the units, ``.ci/run`` on a
+clean clone with an empty HOME and all 8 cores passed every step in 2,126 s,
+with a gate-level testbench build (``make gate-test``) on the same machine for
+its first half:
+
+.. list-table:: ``.ci/run`` on eight cores, shared builds
+   :header-rows: 1
+
+   * - Step or part
+     - Time
+   * - ``make lint`` (``nice`` 10)
+     - 643 s
+   * - ``make elab`` (``nice`` 10)
+     - 878 s
+   * - ``make formal`` (``nice`` 10)
+     - 71 s
+   * - ``make mutants`` (30 mutants, references on the builds of ``make
+       test``)
+     - 534 s
+   * - ``cay_acl_tb`` builds in ``make test`` (default, smallest, small),
+       Verilator and C++
+     - 165 s + 789 s, 129 s + 745 s, 60 s + 475 s
+   * - ``make test``
+     - 1,988 s, 67 of 67 tests
+   * - ``make coverage``
+     - 3 s
+   * - Whole run
+     - 2,126 s
+
+The two-core run below was made before the shared builds and has not been
+repeated.
 
 Run on two cores
 ~~~~~~~~~~~~~~~~

@@ -118,11 +118,11 @@ Figures from `make test` are printed by the named test in its log under
 | Encoder example, maximum label length (basic, exclusive, adaptive) | 7, 6, 4 | 7, 6, 4 | `make test`, `host_model` |
 | Tests | all pass | 67 passed, 0 failed | `make test` |
 | Formal proofs | all pass | 5 of 5 unbounded proofs pass | `make formal` |
-| Coverage of the top-level and wrappers tests | 90 % of lines and branches, every cover point | 100.0 % lines (450 of 450), 99.2 % branches (242 of 244), 15 of 15 cover points | `make coverage` in `.ci/run` |
+| Coverage of the top-level and wrappers tests | 90 % of lines and branches, every cover point | 100.0 % lines (452 of 452), 99.2 % branches (246 of 248), 15 of 15 cover points | `make coverage` in `.ci/run` |
 | Mutants | every one killed, at most two waived | 28 killed, 2 proved equivalent by eqy (M04, M21), none waived | `make mutants` |
 | Synthesis, full size | 450 MHz at the slow corner | +192 ps worst slack before placement, met | `make synth` |
-| CI run time, 8 cores | about half an hour | not measured again; 2,201 s before the table preload | `.ci/run` |
-| CI run time, 2 cores | about half an hour | 5,645 s, every step passed, missed | `.ci/run` under `taskset -c 0,1` |
+| CI run time, 8 cores | about half an hour | 2,126 s, every step passed (`make test` 1,988 s with 67 of 67 tests, mutants 534 s), on a machine shared with a gate-level build | `.ci/run` on a clean clone |
+| CI run time, 2 cores | about half an hour | 5,645 s before the shared builds, every step passed; not measured since, missed | `.ci/run` under `taskset -c 0,1` |
 
 Trie words used per stage (stages 1 to 15) by the four 8,192-prefix capacity
 shapes, from `make test` (`host_model`), each also classified end to end by an
