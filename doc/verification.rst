@@ -1037,7 +1037,7 @@ In the compare stage the key's epoch register drives 641 pins in the 128
 entries (580 fF), which takes 1.0 ns before placement. Every bank stage holds
 less than 1.1 ns of logic, so the banks keep one cycle per stage. The write
 data of a rule reaches its entries through a register in each bank, loaded at
-the assembly step, so that the slot bus drives 16 bank registers instead of
+the assembly step, so that the slot register drives 16 bank registers instead of
 2,048 entries. The bank figures come from the bank run, which the change
 left as it was.
 

@@ -87,7 +87,7 @@ limit. Each target can also be run alone:
 | `make elab` | Yosys elaboration, checks for latches, loops and drivers |
 | `make coverage` | Line, branch and cover-point coverage of the top-level and wrappers tests, from the data of `make test` when run after it |
 | `make formal` | SymbiYosys proofs |
-| `make mutants` | The mutant table against its tests, each testbench built once unmutated and then once per mutant from the compiler cache, and eqy proofs of the two equivalent mutants |
+| `make mutants` | The mutant table against its tests: the reference tests run on the unmutated builds of `make test`, each mutant is built from the compiler cache, and eqy proves the two equivalent mutants |
 | `make model` | Murphi protocol models (needs the `rumur` package), outside CI |
 | `make synth` | ORFS synthesis of the full default build for ASAP7 and timing at the slow corner, outside CI |
 | `make synth-unit UNIT=<module>` | The same for one unit at full size |
