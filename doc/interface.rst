@@ -460,20 +460,48 @@ STATUS bits are sticky and write-one-to-clear. A hardware set wins over a
 clear in the same cycle. Bits 3:0 are command errors. While any of them is
 set, the engine discards every command it takes from the FIFO. A write to
 STATUS with any of bits 3:0 set also empties the command FIFO and clears the
-DATA staging buffer in that cycle. ``irq_o`` is high while
+DATA staging buffer in the cycle in which the write executes. ``irq_o`` is high while
 ``STATUS & IRQ_ENABLE`` is not zero.
 
 AXI4-Lite behaviour
 ~~~~~~~~~~~~~~~~~~~
 
-A write is taken in a cycle in which ``awvalid`` and ``wvalid`` are both high.
-The block then raises ``awready`` and ``wready`` together, provided no write
-response is waiting or the waiting one is taken in that cycle. ``bvalid``
-follows one cycle later. One write per cycle is sustained while ``bready`` is
-high. A read is taken when ``arvalid`` and ``arready`` are high, and ``rvalid``
-with ``rdata`` follows one cycle later. Reads and writes are independent.
+Every AXI output of the block is driven by a flop, and no AXI input reaches
+past the register window's own registers. Each of the AW, W and AR channels
+has a two-entry input buffer, and each of the B and R channels a two-entry
+response buffer. ``awready``, ``wready`` and ``arready`` are high while their
+buffer has a free entry. They are independent, so an address may be taken
+before, with or after its data.
 
-Every ready is low in reset and until ENGINE init done is set.
+A write is accepted in the cycle in which the later of its AW and W
+handshakes is taken. It executes in the next cycle, unless two write responses
+are waiting then. In that case it executes in the cycle after the first of
+them is taken. A write takes effect at the end of the cycle in which it
+executes, and its ``bvalid`` rises in the next cycle, or once every earlier
+response has been taken. Writes execute in the order in which they are
+accepted, at most one per cycle.
+
+A read is accepted with its AR handshake. It executes in the next cycle,
+unless two read responses are waiting then, in which case it executes in the
+cycle after the first of them is taken. A read returns the registers as they
+are at the start of its execute cycle, so it does not see a write that
+executes in the same cycle. Its ``rvalid``, ``rdata`` and ``rresp`` follow in
+the next cycle, or once every earlier response has been taken.
+
+With ``bready`` and ``rready`` high, nothing waits, so:
+
+* one write and one read per cycle are sustained, each answered two cycles
+  after it is accepted,
+* a read of a register accepted in the same cycle as a write of that register
+  returns the value from before the write, and a read accepted in any later
+  cycle returns the value after it,
+* a read accepted once the write's ``bvalid`` has been seen always returns the
+  value after the write, also under backpressure.
+
+Every ready is low in reset and until ENGINE init done is set. They rise in
+the cycle after init done, together with ``key_ready_o``. A reset empties the
+input and response buffers, and a transfer taken before the reset gets no
+response.
 
 .. list-table:: Responses
    :header-rows: 1
@@ -494,12 +522,16 @@ Every ready is low in reset and until ENGINE init done is set.
        and READBACK k with k over 32)
      - SLVERR
      - None, read data zero
-   * - Write to CMD or DATA k while FIFO_FREE is zero
+   * - Write to CMD or DATA k that executes while FIFO_FREE is zero
      - SLVERR
      - Dropped, STATUS overflow set
 
-A read and a write of the same register taken in the same cycle: the read
-returns the value from before the write.
+A CMD or DATA write is dropped when the command FIFO is full at the start of
+its execute cycle, which is when FIFO_FREE, read in that cycle, is zero. An
+entry that the engine takes from the FIFO in the same cycle frees its place
+only from the next cycle on. A STATUS write that clears a command error
+empties the FIFO at the end of its execute cycle, so a CMD or DATA write
+accepted in any later cycle is kept, in order.
 
 Commands
 --------
@@ -1012,8 +1044,16 @@ Where requests meet
    * - STATUS write-one-to-clear and a hardware set of the same bit in one
        cycle
      - The bit stays set
-   * - AXI read and write of one register in one cycle
-     - The read returns the value from before the write
+   * - AXI read and write of one register executed in one cycle (accepted
+       in one cycle while nothing waits)
+     - The read returns the value from before the write. A read executed in
+       any later cycle returns the value after it
+   * - AXI write to CMD or DATA k and the engine taking an entry from a full
+       FIFO in one cycle
+     - The write is dropped with SLVERR and overflow
+   * - STATUS write that clears a command error, and CMD or DATA writes
+       executed in the next cycles
+     - The FIFO is emptied first, and the later writes are kept, in order
    * - READ pushed and an earlier READ's data captured in one cycle
      - Read-back valid is clear
    * - Result handshake and key handshake in one cycle
