@@ -160,7 +160,7 @@ pnr-%:
 	@echo "== pnr $*: ORFS on ASAP7, work in $(PNR_DIR)/$*, $$(free -g | awk '/Mem/ {print $$7}') GB free"
 	TMPDIR=/tmp /usr/bin/time -f "elapsed %e s, peak memory %M kB" -o $(PNR_DIR)/$*/run_time.txt \
 	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* NUM_CORES=$(PNR_CORES) \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PNR_DIR))/$* NUM_CORES=$(PNR_CORES) \
 	  DESIGN_NAME=$* VERILOG_FILES="$(CURDIR)/rtl/cay_acl_pkg.sv $(CURDIR)/rtl/$*.sv" \
 	  $(PNR_FLOW_ARGS) $(PNR_STEP) > $(PNR_DIR)/$*/flow.log 2>&1 || \
 	  { tail -20 $(PNR_DIR)/$*/flow.log; echo "pnr $* failed, log $(PNR_DIR)/$*/flow.log"; exit 1; }
