@@ -9,7 +9,9 @@ RTL_LIST_MIN := rtl/cay_acl_min.f
 RTL_LIST_SMALL := rtl/cay_acl_small.f
 WAIVERS := rtl/lint_waivers.vlt
 MACRO_MODELS := $(sort $(wildcard dv/macros/*.sv))
-MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
+# Leave the shared cay_ model bodies out of the macro names, because elab
+# black-boxes every name and the gate-level build reads a Liberty file for each
+MACRO_NAMES := $(filter-out cay_%,$(basename $(notdir $(MACRO_MODELS))))
 NPROC := $(shell nproc)
 BUILD := build
 
