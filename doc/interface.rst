@@ -459,8 +459,11 @@ ENGINE bits:
 STATUS bits are sticky and write-one-to-clear. A hardware set wins over a
 clear in the same cycle. Bits 3:0 are command errors. While any of them is
 set, the engine discards every command it takes from the FIFO. A write to
-STATUS with any of bits 3:0 set also empties the command FIFO and clears the
-DATA staging buffer in the cycle in which the write executes. ``irq_o`` is high while
+STATUS that clears a command error bit, that is a write whose bits 3:0 have a
+one where STATUS holds a one at the start of its execute cycle, also empties
+the command FIFO and clears the DATA staging buffer in that cycle. A write of
+ones to command error bits that are clear flushes nothing, so you can clear
+every bit with 0x1F while an update is queued. ``irq_o`` is high while
 ``STATUS & IRQ_ENABLE`` is not zero.
 
 AXI4-Lite behaviour
@@ -474,19 +477,25 @@ buffer has a free entry. They are independent, so an address may be taken
 before, with or after its data.
 
 A write is accepted in the cycle in which the later of its AW and W
-handshakes is taken. It executes in the next cycle, unless two write responses
-are waiting then. In that case it executes in the cycle after the first of
-them is taken. A write takes effect at the end of the cycle in which it
-executes, and its ``bvalid`` rises in the next cycle, or once every earlier
-response has been taken. Writes execute in the order in which they are
-accepted, at most one per cycle.
+handshakes is taken. Writes execute in the order in which they are accepted,
+at most one per cycle. A write executes in the first cycle that is later than
+its acceptance and than the previous write's execute cycle, and at whose start
+fewer than two write responses wait. It takes effect at the end of that cycle,
+and its ``bvalid`` rises in the next cycle, or once every earlier response has
+been taken.
 
-A read is accepted with its AR handshake. It executes in the next cycle,
-unless two read responses are waiting then, in which case it executes in the
-cycle after the first of them is taken. A read returns the registers as they
-are at the start of its execute cycle, so it does not see a write that
+A read is accepted with its AR handshake and executes by the same rule, with
+read responses in place of write responses. A read returns the registers as
+they are at the start of its execute cycle, so it does not see a write that
 executes in the same cycle. Its ``rvalid``, ``rdata`` and ``rresp`` follow in
 the next cycle, or once every earlier response has been taken.
+
+Reads and writes are ordered only by their responses. A read accepted after
+you have received a write's response always sees that write, but a read
+accepted earlier can execute before a write that waits for a response place.
+FIFO_FREE and ENGINE busy count only writes that have executed, so count every
+CMD or DATA write whose response you have not yet received as a used FIFO
+place and a pending command.
 
 With ``bready`` and ``rready`` high, nothing waits, so:
 
@@ -531,7 +540,8 @@ its execute cycle, which is when FIFO_FREE, read in that cycle, is zero. An
 entry that the engine takes from the FIFO in the same cycle frees its place
 only from the next cycle on. A STATUS write that clears a command error
 empties the FIFO at the end of its execute cycle, so a CMD or DATA write
-accepted in any later cycle is kept, in order.
+accepted in any later cycle is kept, in order. It is still discarded if a
+command error bit was set again in the clear's execute cycle.
 
 Commands
 --------
@@ -596,6 +606,9 @@ intended, because FLIP waits for every slot.
 
 A slot is one cycle in which no key is accepted. The engine asks for a slot
 when it starts a WRITE or READ, and the slot follows one cycle later. The
+engine can take an entry from the cycle after its push, so a WRITE or READ
+accepted in cycle c, with the FIFO empty, the engine idle and no slot held,
+has its slot in cycle c + 3. The
 write or read happens as the slot passes the table inside the pipeline, so it
 takes effect exactly between the key accepted before the slot and the key
 accepted after it. The engine holds the slot's target and data for 44 cycles,
@@ -967,8 +980,9 @@ the slot and none accepted after it. With clear set, the counter restarts from
 zero for the keys behind the slot. Each READ overwrites the READBACK registers
 when its slot passes the table, so READs may follow each other back to back
 when you do not need their data (clearing counters, for example). To use the
-data, wait for read-back valid before you read READBACK 0 (low half) and
-READBACK 1 (high half) and before you push the next READ.
+data, wait for the READ's write response, then for read-back valid, before
+you read READBACK 0 (low half) and READBACK 1 (high half). Push the next READ
+only after the data of those READBACK reads has returned.
 
 Errors
 ------
@@ -1006,6 +1020,7 @@ what the next epoch sees, so no key is affected.
 Recovery from a command error
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+#. Wait for the response of every write you have issued.
 #. Wait until ENGINE busy is clear. A FLIP that was taken before the error
    completes its drain and retire copy, and the entries behind it are
    discarded.
@@ -1013,6 +1028,9 @@ Recovery from a command error
 #. Write STATUS with the set error bits. This empties the FIFO and the
    staging buffer. Clearing earlier is also safe, because of this flush, but
    the epoch must still be read once the engine is idle.
+#. Read STATUS again. If a command error bit is still set, because the
+   engine discarded an entry in the cycle of the clear, go back to the
+   second step.
 #. If the epoch is the one you started the update in, send the whole update
    again. If the epoch has moved on, the FLIP ran. Send only the retire
    writes, which must always be safe to repeat.
