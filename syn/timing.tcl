@@ -108,6 +108,50 @@ if {$top eq "cay_acl"} {
   named_path "stage operand load" $clocked $operand_pins
   named_path "stage bank encode" $banks $encoders
   named_path "stage cross encode" $encoders $rule
+
+  # Sort the clocked ends by the unit that holds them
+  set unit_ends [dict create]
+  foreach cell $clocked {
+    set name [get_full_name $cell]
+    set cut [string first / $name]
+    set unit [expr {$cut < 0 ? "top" : [string range $name 0 [expr {$cut - 1}]]}]
+    dict lappend unit_ends $unit $cell
+  }
+
+  # Check that no AXI input reaches past the register window
+  set axi_inputs [get_ports -quiet s_axi_* -filter "direction == input"]
+  set outside [all_outputs]
+  dict for {unit ends} $unit_ends {
+    if {$unit ne "u_window"} {
+      set outside [concat $outside $ends]
+    }
+  }
+  named_path "axi past window" $axi_inputs $outside
+
+  # List key and result port paths that end outside the unit of the port
+  foreach {label ports owner} [list \
+      "key valid" [get_ports -quiet key_valid_i] u_frontend \
+      "key data" [get_ports -quiet key_i*] u_frontend \
+      "result ready" [get_ports -quiet result_ready_i] u_resolve] {
+    dict for {unit ends} $unit_ends {
+      if {$unit ne $owner} {
+        named_path "reach $label to $unit" $ports $ends
+      }
+    }
+  }
+
+  # Time the engine's load enable to the slot register gates of each unit
+  set engine_cells [leaf_cells u_engine/*]
+  set slot_gates [dict create]
+  foreach latch [get_cells -hierarchical -quiet * -filter "ref_name =~ DLL*"] {
+    set name [get_full_name $latch]
+    if {[string match *slot* $name]} {
+      dict lappend slot_gates [lindex [split $name /] 0] $latch
+    }
+  }
+  dict for {unit gates} $slot_gates {
+    named_path "engine to $unit slot gates" $engine_cells $gates
+  }
 } elseif {$top eq "cay_tcam_bank"} {
   set entries [leaf_cells gen_entry*/*]
   set bank_registers [leaf_cells *_q*]

@@ -26,7 +26,7 @@ STAT_ROW = re.compile(r"^\s+(\d+)\s+(\S+)\s+(\S+)$")
 # Labels each run must print, and those that may find no path
 REQUIRED = {
     "cay_tcam_entry": ["group reg2reg"],
-    "cay_acl": ["group reg2reg", "group in2reg", "group reg2out", "group in2out",
+    "cay_acl": ["group reg2reg", "group in2reg", "group reg2out",
                 "slot bus to tables", "slot bus to banks", "hits to bank encoders", "trie access",
                 "trie data",
                 "root epoch select", "counter bypass", "window read mux", "stage operand load",
@@ -34,6 +34,8 @@ REQUIRED = {
     BANK: ["group reg2reg", "stage compare", "stage entry write"],
 }
 OPTIONAL = {"group in2out", "group in2reg", "group reg2out"}
+# Labels that must be printed and must find no path
+EMPTY = {"cay_acl": ["group in2out", "axi past window"]}
 
 
 def say(text):
@@ -214,6 +216,11 @@ def report(stat, logs):
             if not found or int(found.group("arcs")) == 0:
                 problems.append(f"{top}: no clock gate found for the timing model")
         labels = {item["label"] for item in paths}
+        for label in EMPTY.get(top, []):
+            if label in labels:
+                problems.append(f"{top}: {label} has a path")
+            elif label not in missing:
+                problems.append(f"{top}: {label} not checked")
         for label in REQUIRED.get(top, []):
             if label not in labels and not (label in OPTIONAL and label in missing):
                 problems.append(f"{top}: {label} missing")
