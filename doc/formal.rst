@@ -214,25 +214,56 @@ range.
 Register window
 ---------------
 
-The wrapper ``cay_window_props`` reads ``status_q`` and ``irq_enable_q``
-inside the window. It assumes that ``init_done_i`` is low while ``rst_ni`` is
-low and, once high, stays high until the next reset. Both hold at the top level
-because init done comes from a reset flop that is only ever set. The window
-opens one cycle after init done, together with the registered key ready, so
-the second assumption is needed for the window to stay closed whenever init
-done is low.
+The wrapper ``cay_window_props`` holds a model of the AXI4-Lite timing that
+the interface specification gives, driven by the handshakes alone. It keeps
+the AW, W and AR requests that have been taken and have not yet executed, and
+the write and read responses that wait, each in a two-entry queue in the order
+of the handshakes. A write executes when its address and its data are both
+in and fewer than two write responses wait, and a read executes when fewer
+than two read responses wait. The model also counts the command FIFO entries
+from the CMD and DATA writes it executes, the entries the engine takes and
+the flushes, and it drops a CMD or DATA write that executes while the count is
+64. The wrapper reads ``status_q`` and ``irq_enable_q`` inside the window.
+
+The wrapper assumes that ``init_done_i`` is low while ``rst_ni`` is low and,
+once high, stays high until the next reset. Both hold at the top level because
+init done comes from a reset flop that is only ever set. The window opens one
+cycle after init done, together with the registered key ready, so the second
+assumption is needed for the window to stay closed whenever init done is low.
+The AXI inputs, the engine's pops and the status sets are free, and the master
+is not assumed to hold a request until it is taken.
 
 .. list-table::
    :header-rows: 1
 
    * - Property
      - Meaning
-   * - ``SetWinsOverClear_P``
-     - A hardware set of a STATUS bit in the cycle of a write-one-to-clear of
-       that bit leaves it set
+   * - ``AddressReady_P``, ``ValueReady_P``, ``ReadReady_P``
+     - ``awready``, ``wready`` and ``arready`` are high exactly while the
+       window is open and fewer than two requests of their channel wait
+   * - ``WriteAnswered_P``, ``ReadAnswered_P``
+     - ``bvalid`` and ``rvalid`` are high exactly while a response waits in
+       the model, so no response is lost, duplicated or given early
+   * - ``WriteResponse_P``, ``ReadResponse_P``
+     - ``bresp`` and ``rresp`` belong to the oldest waiting response, which
+       is SLVERR for an address that cannot be written (or read) and for a
+       dropped CMD or DATA write
+   * - ``ReadStatusValue_P``
+     - A read of STATUS returns STATUS as it was at the start of the read's
+       execute cycle
    * - ``FlushOnErrorClear_P``
      - ``flush_o`` is high in exactly the cycles in which a write to STATUS
-       with any of bits 3:0 set is taken
+       with any of bits 3:0 set executes
+   * - ``SetWinsOverClear_P``
+     - A hardware set of a STATUS bit in the execute cycle of a
+       write-one-to-clear of that bit leaves it set
+   * - ``ClearTakesEffect_P``
+     - A STATUS bit that an executing write clears, and that no hardware
+       sets in that cycle, is clear in the next cycle
+   * - ``OverflowOnDrop_P``
+     - A dropped CMD or DATA write sets STATUS overflow
+   * - ``IrqEnableWritten_P``
+     - An executing IRQ_ENABLE write loads its data in that cycle
    * - ``IrqMatchesStatus_P``
      - ``irq_o`` equals ``(STATUS & IRQ_ENABLE) != 0`` in every cycle
    * - ``NoReadyInReset_P``, ``NoValidInReset_P``
@@ -240,9 +271,22 @@ done is low.
    * - ``NoReadyBeforeInit_P``
      - No AXI ready is high before init done
 
-The overflow bit is set only by a CMD or DATA write, and only one AXI write is
-taken per cycle, so it can never meet a clear in the same cycle. The proof
-leaves out read data, responses and the FIFO contents.
+Because the model's queues keep the order of the handshakes, these properties
+also show that writes and reads execute in the order in which they are
+accepted, one of each per cycle at most. The overflow bit is set only by a
+dropped CMD or DATA write, and only one write executes per cycle, so the set
+can never meet a clear of that bit.
+
+In the proof, ``ReadStatusValue_P`` compares only bits 4:0 of the read data,
+because the whole word would pull the read-back register and both 32-bit
+counters into the cone of the property and make the proof much longer. The
+SVA form compares the whole word. The proof leaves out the read data of the
+other registers and the FIFO contents, which the top-level tests check.
+
+Before the proof, the same SymbiYosys run elaborates ``cay_reg_window`` on its
+own and fails if any AXI input reaches an output of the window without passing
+through a flop. This covers every AXI output and every output to the engine
+(``cmd_valid_o``, ``cmd_o``, ``halt_o``, ``flush_o``) and ``irq_o``.
 
 Simulation of the same properties
 ---------------------------------
@@ -252,8 +296,10 @@ all four wrappers for 5,000 cycles with random legal stimulus. It pulses reset
 in mid-traffic, and it turns each assumption into an assertion on the
 stimulus. The test fails if any SVA fires, or if any of these never happens:
 a marked pop, a flush of a non-empty FIFO, credits exhausted, a slot, a flip, a
-retire, a FLIP held behind a slot for 44 cycles, a set meeting a clear, and an
-interrupt.
+retire, a FLIP held behind a slot for 44 cycles, a set meeting a clear, an
+interrupt, AW and W taken in different cycles, and a write and a read held
+back by two waiting responses. The window's stimulus holds each AXI request
+until it is taken.
 
 Note that Verilator 5.052 does not report a failure of a property whose
 antecedent spans several cycles and whose consequent is an ``||`` (for example

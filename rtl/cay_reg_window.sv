@@ -64,6 +64,8 @@ module cay_reg_window
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned FifoCountWidth = $clog2(CmdFifoDepth + 1);
   localparam int unsigned EntryWidth = $bits(cay_cmd_entry_t);
+  localparam int unsigned WordWidth = StagingWordIndexWidth;
+  localparam int unsigned RespWidth = 2;
 
   // Name the register offsets
   localparam logic [AxiAddrWidth-1:0] AddrId = 12'h000;
@@ -79,83 +81,76 @@ module cay_reg_window
   localparam logic [3:0] PageData = 4'h1;
   localparam logic [3:0] PageReadback = 4'h2;
 
-  localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [1:0] RespSlverr = 2'b10;
+  localparam logic [RespWidth-1:0] RespOkay = 2'b00;
+  localparam logic [RespWidth-1:0] RespSlverr = 2'b10;
+
+  // Name the read selects
+  localparam int unsigned SelectId = 0;
+  localparam int unsigned SelectVersion = 1;
+  localparam int unsigned SelectBuild = 2;
+  localparam int unsigned SelectEngine = 3;
+  localparam int unsigned SelectStatus = 4;
+  localparam int unsigned SelectIrqEnable = 5;
+  localparam int unsigned SelectFifoFree = 6;
+  localparam int unsigned SelectLookups = 7;
+  localparam int unsigned SelectBanks = 8;
+  localparam int unsigned SelectReadback = 9;
+  localparam int unsigned SelectCount = 10;
+
+  // Buffer entries: decoded write flags and word, decoded read select and word
+  localparam int unsigned AddressEntryWidth = 5 + WordWidth;
+  localparam int unsigned ReadEntryWidth = 1 + SelectCount + WordWidth;
+  localparam int unsigned ReadResponseWidth = RespWidth + 32;
 
   // Match a word of the DATA or READBACK page
   function automatic logic word_page_hit(logic [AxiAddrWidth-1:0] addr, logic [3:0] page);
     return (addr[11:8] == page) && (addr[1:0] == 2'b00) && (32'(addr[7:2]) < StagingWords);
   endfunction
 
-  logic                                       write_ready;
-  logic                                       write_fire;
-  logic                                       read_ready;
-  logic                                       read_fire;
-  logic                                       bvalid_q;
-  logic           [                1:0]       bresp_q;
-  logic                                       rvalid_q;
-  logic           [                1:0]       rresp_q;
-  logic           [               31:0]       rdata_q;
+  logic                                         open_q;
 
-  cay_status_t                                status_q;
-  cay_status_t                                status_d;
-  cay_status_t                                status_set;
-  cay_status_t                                status_clear;
-  logic           [    StatusWidth-1:0]       irq_enable_q;
-  logic           [    StatusWidth-1:0]       irq_enable_d;
-  logic                                       irq_q;
-  logic                                       readback_valid_q;
-  logic                                       readback_set_q;
-  logic           [       ReadBits-1:0]       readback_q;
-  logic           [               31:0]       lookups_q;
-  logic           [               31:0]       banks_q;
+  logic           [AddressEntryWidth-1:0]       address_capture;
+  logic           [AddressEntryWidth-1:0]       address_entry;
+  logic                                         address_valid;
+  logic           [                 31:0]       write_value;
+  logic                                         value_valid;
+  logic                                         write_room;
+  logic                                         write_execute;
+  logic           [        RespWidth-1:0]       write_resp;
+  logic           [   ReadEntryWidth-1:0]       read_capture;
+  logic           [   ReadEntryWidth-1:0]       read_entry;
+  logic                                         read_valid;
+  logic                                         read_room;
+  logic                                         read_execute;
+  logic           [ReadResponseWidth-1:0]       read_response;
 
-  logic                                       fifo_push;
-  logic                                       fifo_full;
-  logic                                       fifo_empty;
-  logic           [ FifoCountWidth-1:0]       fifo_count;
-  logic                                       queue_pop;
-  logic                                       queue_full;
-  logic                                       queue_empty;
-  logic           [QueueCountWidth-1:0]       queue_count;
-  logic           [     EntryWidth-1:0]       queue_data;
-  logic                                       head_free;
-  logic                                       head_valid_q;
-  cay_cmd_entry_t                             head_q;
-  cay_cmd_entry_t                             push_entry;
-  logic           [   StagingWords-1:0][31:0] readback_words;
+  cay_status_t                                  status_q;
+  cay_status_t                                  status_d;
+  cay_status_t                                  status_set;
+  cay_status_t                                  status_clear;
+  logic           [      StatusWidth-1:0]       irq_enable_q;
+  logic           [      StatusWidth-1:0]       irq_enable_d;
+  logic                                         irq_q;
+  logic                                         readback_valid_q;
+  logic                                         readback_set_q;
+  logic           [         ReadBits-1:0]       readback_q;
+  logic           [                 31:0]       lookups_q;
+  logic           [                 31:0]       banks_q;
 
-  // Decode the write address
-  logic                                       write_status;
-  logic                                       write_irq_enable;
-  logic                                       write_cmd;
-  logic                                       write_data;
-  logic                                       write_readonly;
-  logic                                       write_error;
-  logic                                       push_dropped;
-  logic                                       read_pushed;
-
-  always_comb begin
-    write_status     = 1'b0;
-    write_irq_enable = 1'b0;
-    write_cmd        = 1'b0;
-    write_readonly   = 1'b0;
-    unique case (s_axi_awaddr_i)
-      AddrStatus: write_status = 1'b1;
-      AddrIrqEnable: write_irq_enable = 1'b1;
-      AddrCmd: write_cmd = 1'b1;
-      AddrId, AddrVersion, AddrBuild, AddrEngine, AddrFifoFree, AddrLookups, AddrBanks: begin
-        write_readonly = 1'b1;
-      end
-      default: ;
-    endcase
-    write_data = word_page_hit(s_axi_awaddr_i, PageData);
-    if (word_page_hit(s_axi_awaddr_i, PageReadback)) begin
-      write_readonly = 1'b1;
-    end
-  end
-
-  logic open_q;
+  logic                                         fifo_push;
+  logic                                         fifo_full;
+  logic                                         fifo_empty;
+  logic           [   FifoCountWidth-1:0]       fifo_count;
+  logic                                         queue_pop;
+  logic                                         queue_full;
+  logic                                         queue_empty;
+  logic           [  QueueCountWidth-1:0]       queue_count;
+  logic           [       EntryWidth-1:0]       queue_data;
+  logic                                         head_free;
+  logic                                         head_valid_q;
+  cay_cmd_entry_t                               head_q;
+  cay_cmd_entry_t                               push_entry;
+  logic           [     StagingWords-1:0][31:0] readback_words;
 
   // Open the window one cycle after init, together with the registered key ready
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -166,27 +161,97 @@ module cay_reg_window
     end
   end
 
-  // Accept a write only with both channels valid and room for its response
-  assign write_ready = open_q && (!bvalid_q || s_axi_bready_i);
-  assign write_fire = write_ready && s_axi_awvalid_i && s_axi_wvalid_i;
-  assign s_axi_awready_o = write_fire;
-  assign s_axi_wready_o = write_fire;
+  // Decode the write address on capture
+  logic decode_status;
+  logic decode_irq_enable;
+  logic decode_cmd;
+  logic decode_data;
+  logic decode_readonly;
+  logic decode_error;
 
-  assign fifo_push = write_fire && (write_cmd || write_data) && !fifo_full;
-  assign push_dropped = write_fire && (write_cmd || write_data) && fifo_full;
-  assign write_error  = write_readonly || !(write_status || write_irq_enable || write_cmd
-                                            || write_data);
-  assign flush_o = write_fire && write_status && (|s_axi_wdata_i[StatusWidth-2:0]);
+  always_comb begin
+    decode_status     = 1'b0;
+    decode_irq_enable = 1'b0;
+    decode_cmd        = 1'b0;
+    decode_readonly   = 1'b0;
+    unique case (s_axi_awaddr_i)
+      AddrStatus: decode_status = 1'b1;
+      AddrIrqEnable: decode_irq_enable = 1'b1;
+      AddrCmd: decode_cmd = 1'b1;
+      AddrId, AddrVersion, AddrBuild, AddrEngine, AddrFifoFree, AddrLookups, AddrBanks: begin
+        decode_readonly = 1'b1;
+      end
+      default: ;
+    endcase
+    decode_data = word_page_hit(s_axi_awaddr_i, PageData);
+    if (word_page_hit(s_axi_awaddr_i, PageReadback)) begin
+      decode_readonly = 1'b1;
+    end
+  end
+
+  assign decode_error = decode_readonly
+                     || !(decode_status || decode_irq_enable || decode_cmd || decode_data);
+  assign address_capture = {
+    decode_status, decode_irq_enable, decode_cmd, decode_data, decode_error, s_axi_awaddr_i[7:2]
+  };
+
+  // Buffer the write address and data apart
+  cay_axi_buffer #(
+      .Width(AddressEntryWidth)
+  ) u_address_buffer (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(init_done_i),
+      .valid_i (s_axi_awvalid_i),
+      .ready_o (s_axi_awready_o),
+      .data_i  (address_capture),
+      .valid_o (address_valid),
+      .ready_i (write_execute),
+      .data_o  (address_entry)
+  );
+
+  cay_axi_buffer #(
+      .Width(32)
+  ) u_value_buffer (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(init_done_i),
+      .valid_i (s_axi_wvalid_i),
+      .ready_o (s_axi_wready_o),
+      .data_i  (s_axi_wdata_i),
+      .valid_o (value_valid),
+      .ready_i (write_execute),
+      .data_o  (write_value)
+  );
+
+  // Execute the write at both heads while the response buffer has room
+  logic                 write_status;
+  logic                 write_irq_enable;
+  logic                 write_cmd;
+  logic                 write_data;
+  logic                 write_error;
+  logic [WordWidth-1:0] write_word;
+  logic                 push_dropped;
+  logic                 read_pushed;
+
+  assign {write_status, write_irq_enable, write_cmd, write_data, write_error, write_word} =
+      address_entry;
+  assign write_execute = address_valid && value_valid && write_room;
+
+  assign fifo_push = write_execute && (write_cmd || write_data) && !fifo_full;
+  assign push_dropped = write_execute && (write_cmd || write_data) && fifo_full;
+  assign flush_o = write_execute && write_status && (|write_value[StatusWidth-2:0]);
+  assign write_resp = (write_error || push_dropped) ? RespSlverr : RespOkay;
 
   // Clear the read-back valid bit on a READ that is dropped too, so the host never takes the
   // previous READ's data for its own.
-  assign read_pushed = write_fire && write_cmd && (s_axi_wdata_i[2:0] == OpRead);
+  assign read_pushed = write_execute && write_cmd && (write_value[2:0] == OpRead);
 
   // Build the FIFO entry
   always_comb begin
     push_entry.kind    = write_data ? EntryData : EntryCommand;
-    push_entry.word    = write_data ? s_axi_awaddr_i[7:2] : '0;
-    push_entry.payload = s_axi_wdata_i;
+    push_entry.word    = write_data ? write_word : '0;
+    push_entry.payload = write_value;
   end
 
   // Queue one place short of the FIFO depth, and a head register for the last place. The head
@@ -234,18 +299,20 @@ module cay_reg_window
   assign cmd_valid_o = head_valid_q;
   assign cmd_o       = head_q;
 
-  // Return the write response
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bvalid_q <= 1'b0;
-      bresp_q  <= RespOkay;
-    end else if (write_fire) begin
-      bvalid_q <= 1'b1;
-      bresp_q  <= (write_error || push_dropped) ? RespSlverr : RespOkay;
-    end else if (s_axi_bready_i) begin
-      bvalid_q <= 1'b0;
-    end
-  end
+  // Queue the write response
+  cay_axi_buffer #(
+      .Width(RespWidth)
+  ) u_write_response (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(1'b1),
+      .valid_i (write_execute),
+      .ready_o (write_room),
+      .data_i  (write_resp),
+      .valid_o (s_axi_bvalid_o),
+      .ready_i (s_axi_bready_i),
+      .data_o  (s_axi_bresp_o)
+  );
 
   // Set and clear status, a set wins
   always_comb begin
@@ -254,9 +321,9 @@ module cay_reg_window
     status_set.range = err_range_i;
     status_set.discarded = err_discarded_i;
     status_set.epoch_fault = epoch_fault_i;
-    status_clear = (write_fire && write_status) ? s_axi_wdata_i[StatusWidth-1:0] : '0;
+    status_clear = (write_execute && write_status) ? write_value[StatusWidth-1:0] : '0;
     status_d = (status_q & ~status_clear) | status_set;
-    irq_enable_d = (write_fire && write_irq_enable) ? s_axi_wdata_i[StatusWidth-1:0] : irq_enable_q;
+    irq_enable_d = (write_execute && write_irq_enable) ? write_value[StatusWidth-1:0] : irq_enable_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -309,84 +376,160 @@ module cay_reg_window
     end
   end
 
-  // Decode the read address
-  logic [31:0] read_data;
-  logic [ 1:0] read_resp;
-  logic [31:0] build_word;
-  logic [31:0] engine_word;
-  logic        read_readback;
-
-  assign readback_words = StagingBits'(readback_q);
-  assign build_word = {29'd0, CountersEn, PortRangeEn, SrcTrieEn};
-  assign engine_word = {
-    27'd0, readback_valid_q, open_q, drain_pending_i, !fifo_empty || engine_busy_i, epoch_i
-  };
-  assign read_readback = word_page_hit(s_axi_araddr_i, PageReadback);
+  // Decode the read address on capture
+  logic [SelectCount-1:0] decode_select;
+  logic                   decode_read_error;
 
   always_comb begin
-    read_data = '0;
-    read_resp = RespOkay;
+    decode_select     = '0;
+    decode_read_error = 1'b0;
     unique case (s_axi_araddr_i)
-      AddrId: read_data = IdValue;
-      AddrVersion: read_data = VersionValue;
-      AddrBuild: read_data = build_word;
-      AddrEngine: read_data = engine_word;
-      AddrStatus: read_data = 32'(status_q);
-      AddrIrqEnable: read_data = 32'(irq_enable_q);
-      AddrFifoFree: read_data = 32'(CmdFifoDepth) - 32'(fifo_count);
+      AddrId: decode_select[SelectId] = 1'b1;
+      AddrVersion: decode_select[SelectVersion] = 1'b1;
+      AddrBuild: decode_select[SelectBuild] = 1'b1;
+      AddrEngine: decode_select[SelectEngine] = 1'b1;
+      AddrStatus: decode_select[SelectStatus] = 1'b1;
+      AddrIrqEnable: decode_select[SelectIrqEnable] = 1'b1;
+      AddrFifoFree: decode_select[SelectFifoFree] = 1'b1;
       AddrCmd: ;
-      AddrLookups: read_data = lookups_q;
-      AddrBanks: read_data = banks_q;
+      AddrLookups: decode_select[SelectLookups] = 1'b1;
+      AddrBanks: decode_select[SelectBanks] = 1'b1;
       default: begin
-        if (read_readback) begin
-          read_data = readback_words[s_axi_araddr_i[7:2]];
+        if (word_page_hit(s_axi_araddr_i, PageReadback)) begin
+          decode_select[SelectReadback] = 1'b1;
         end else if (!word_page_hit(s_axi_araddr_i, PageData)) begin
-          read_resp = RespSlverr;
+          decode_read_error = 1'b1;
         end
       end
     endcase
   end
 
-  // Return the read response
-  assign read_ready      = open_q && (!rvalid_q || s_axi_rready_i);
-  assign read_fire       = read_ready && s_axi_arvalid_i;
-  assign s_axi_arready_o = read_ready;
+  assign read_capture = {decode_read_error, decode_select, s_axi_araddr_i[7:2]};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rvalid_q <= 1'b0;
-      rresp_q  <= RespOkay;
-      rdata_q  <= '0;
-    end else if (read_fire) begin
-      rvalid_q <= 1'b1;
-      rresp_q  <= read_resp;
-      rdata_q  <= read_data;
-    end else if (s_axi_rready_i) begin
-      rvalid_q <= 1'b0;
+  cay_axi_buffer #(
+      .Width(ReadEntryWidth)
+  ) u_read_buffer (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(init_done_i),
+      .valid_i (s_axi_arvalid_i),
+      .ready_o (s_axi_arready_o),
+      .data_i  (read_capture),
+      .valid_o (read_valid),
+      .ready_i (read_execute),
+      .data_o  (read_entry)
+  );
+
+  // Execute the read at the head while the response buffer has room
+  logic                   read_error;
+  logic [SelectCount-1:0] read_select;
+  logic [  WordWidth-1:0] read_word;
+  logic [           31:0] read_data;
+  logic [           31:0] build_word;
+  logic [           31:0] engine_word;
+
+  assign {read_error, read_select, read_word} = read_entry;
+  assign read_execute = read_valid && read_room;
+
+  // Select the registers as they stand at the start of the cycle
+  assign readback_words = StagingBits'(readback_q);
+  assign build_word = {29'd0, CountersEn, PortRangeEn, SrcTrieEn};
+  assign engine_word = {
+    27'd0, readback_valid_q, open_q, drain_pending_i, !fifo_empty || engine_busy_i, epoch_i
+  };
+
+  always_comb begin
+    read_data = '0;
+    if (read_select[SelectId]) read_data = read_data | IdValue;
+    if (read_select[SelectVersion]) read_data = read_data | VersionValue;
+    if (read_select[SelectBuild]) read_data = read_data | build_word;
+    if (read_select[SelectEngine]) read_data = read_data | engine_word;
+    if (read_select[SelectStatus]) read_data = read_data | 32'(status_q);
+    if (read_select[SelectIrqEnable]) read_data = read_data | 32'(irq_enable_q);
+    if (read_select[SelectFifoFree]) begin
+      read_data = read_data | (32'(CmdFifoDepth) - 32'(fifo_count));
     end
+    if (read_select[SelectLookups]) read_data = read_data | lookups_q;
+    if (read_select[SelectBanks]) read_data = read_data | banks_q;
+    if (read_select[SelectReadback]) read_data = read_data | readback_words[read_word];
   end
 
-  assign s_axi_bvalid_o = bvalid_q;
-  assign s_axi_bresp_o  = bresp_q;
-  assign s_axi_rvalid_o = rvalid_q;
-  assign s_axi_rresp_o  = rresp_q;
-  assign s_axi_rdata_o  = rdata_q;
+  assign read_response = {read_error ? RespSlverr : RespOkay, read_data};
+
+  // Queue the read response
+  logic [ReadResponseWidth-1:0] read_reply;
+
+  cay_axi_buffer #(
+      .Width(ReadResponseWidth)
+  ) u_read_response (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(1'b1),
+      .valid_i (read_execute),
+      .ready_o (read_room),
+      .data_i  (read_response),
+      .valid_o (s_axi_rvalid_o),
+      .ready_i (s_axi_rready_i),
+      .data_o  (read_reply)
+  );
+
+  assign {s_axi_rresp_o, s_axi_rdata_o} = read_reply;
 
   // Ignore protection and byte strobes, every write writes the whole word
   logic unused_axi;
   assign unused_axi = ^{s_axi_awprot_i, s_axi_arprot_i, s_axi_wstrb_i};
 
   // Check the AXI handshakes
-  `CAY_ASSERT(WriteChannelsTogether_A, s_axi_awready_o == s_axi_wready_o)
-  `CAY_ASSERT(NoReadyBeforeInit_A, !open_q |-> !s_axi_awready_o && !s_axi_arready_o)
+  `CAY_ASSERT(NoReadyBeforeInit_A,
+              !open_q |-> !s_axi_awready_o && !s_axi_wready_o && !s_axi_arready_o)
   `CAY_ASSERT(BResponseHeld_A, s_axi_bvalid_o && !s_axi_bready_i |=> s_axi_bvalid_o && $stable
                                (s_axi_bresp_o))
   `CAY_ASSERT(RResponseHeld_A, s_axi_rvalid_o && !s_axi_rready_i |=> s_axi_rvalid_o && $stable
                                ({s_axi_rresp_o, s_axi_rdata_o}))
-  `CAY_ASSERT(WriteFollowsResponse_A, write_fire |=> s_axi_bvalid_o)
-  `CAY_ASSERT(ReadFollowsResponse_A, read_fire |=> s_axi_rvalid_o)
+  `CAY_ASSERT(WriteFollowsResponse_A, write_execute |=> s_axi_bvalid_o)
+  `CAY_ASSERT(ReadFollowsResponse_A, read_execute |=> s_axi_rvalid_o)
   `CAY_ASSERT_KNOWN(AxiOutputsKnown_A, {s_axi_awready_o, s_axi_wready_o, s_axi_bvalid_o,
                                         s_axi_arready_o, s_axi_rvalid_o})
+
+`ifndef SYNTHESIS
+  // Count writes and reads accepted and not yet answered. A write is accepted with the later of
+  // its AW and W handshakes.
+  logic aw_fire;
+  logic w_fire;
+  logic ar_fire;
+  logic write_accepted;
+  int   address_lead_q;
+  int   writes_open_q;
+  int   reads_open_q;
+
+  assign aw_fire = s_axi_awvalid_i && s_axi_awready_o;
+  assign w_fire = s_axi_wvalid_i && s_axi_wready_o;
+  assign ar_fire = s_axi_arvalid_i && s_axi_arready_o;
+  assign write_accepted = (aw_fire && w_fire) || (aw_fire && (address_lead_q < 0))
+                       || (w_fire && (address_lead_q > 0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      address_lead_q <= 0;
+      writes_open_q  <= 0;
+      reads_open_q   <= 0;
+    end else begin
+      address_lead_q <= address_lead_q + int'(aw_fire) - int'(w_fire);
+      writes_open_q  <= writes_open_q + int'(write_accepted)
+                     - int'(s_axi_bvalid_o && s_axi_bready_i);
+      reads_open_q <= reads_open_q + int'(ar_fire) - int'(s_axi_rvalid_o && s_axi_rready_i);
+    end
+  end
+
+  // Check that every accepted request gets exactly one response
+  `CAY_ASSERT(AddressLeadBounded_A, (address_lead_q >= -2) && (address_lead_q <= 2))
+  `CAY_ASSERT(WritesOpenBounded_A, (writes_open_q >= 0) && (writes_open_q <= 4))
+  `CAY_ASSERT(ReadsOpenBounded_A, (reads_open_q >= 0) && (reads_open_q <= 4))
+  `CAY_ASSERT(NoWriteResponseExtra_A, s_axi_bvalid_o |-> writes_open_q > 0)
+  `CAY_ASSERT(NoReadResponseExtra_A, s_axi_rvalid_o |-> reads_open_q > 0)
+  `CAY_ASSERT(WriteAnswered_A, (writes_open_q > 0) && !s_axi_bvalid_o |=> s_axi_bvalid_o)
+  `CAY_ASSERT(ReadAnswered_A, (reads_open_q > 0) && !s_axi_rvalid_o |=> s_axi_rvalid_o)
+`endif
 
   // Check the command FIFO
   `CAY_ASSERT(PopNeedsEntry_A, cmd_ready_i |-> cmd_valid_o)
@@ -404,6 +547,6 @@ module cay_reg_window
 
   `CAY_COVER(DropWhenFull_C, push_dropped)
   `CAY_COVER(ReadPushMeetsSet_C, read_pushed && readback_set_q)
-  `CAY_COVER(SetMeetsClear_C, write_fire && write_status && |(status_set & status_clear))
+  `CAY_COVER(SetMeetsClear_C, write_execute && write_status && |(status_set & status_clear))
 
 endmodule

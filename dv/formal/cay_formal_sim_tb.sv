@@ -150,6 +150,17 @@ module cay_formal_sim_tb;
     head_taken <= cmd_valid && u_engine_props.cmd_ready;
   end
 
+  // Note the AXI requests taken at the last edge
+  logic address_taken;
+  logic value_taken;
+  logic read_taken;
+
+  always_ff @(posedge clk) begin
+    address_taken <= awvalid && u_window_props.awready;
+    value_taken   <= wvalid && u_window_props.wready;
+    read_taken    <= arvalid && u_window_props.arready;
+  end
+
   // Count the events that make the properties bite
   int unsigned mark_pops = 0;
   int unsigned flushes = 0;
@@ -160,6 +171,9 @@ module cay_formal_sim_tb;
   int unsigned long_flip_waits = 0;
   int unsigned set_meets_clear = 0;
   int unsigned irqs = 0;
+  int unsigned writes_split = 0;
+  int unsigned writes_held = 0;
+  int unsigned reads_held = 0;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -173,6 +187,12 @@ module cay_formal_sim_tb;
       long_flip_waits <= long_flip_waits + 32'(u_engine_props.flip_wait_q == SlotHoldCycles);
       set_meets_clear <= set_meets_clear + 32'(u_window_props.set_meets_clear != '0);
       irqs <= irqs + 32'(u_window_props.irq);
+      writes_split <= writes_split + 32'(u_window_props.aw_fire != u_window_props.w_fire);
+      writes_held <= writes_held + 32'((u_window_props.write_waiting_q == 2'd2)
+                                     && (u_window_props.address_count_q != '0)
+                                     && (u_window_props.value_count_q != '0));
+      reads_held <= reads_held + 32'((u_window_props.read_waiting_q == 2'd2)
+                                   && (u_window_props.read_count_q != '0));
     end
   end
 
@@ -254,17 +274,23 @@ module cay_formal_sim_tb;
     rd_valid = u_engine_props.u_engine.read_pending_q && one_in(4);
   endtask
 
-  // Drive the register window
+  // Drive the register window, holding each request until it is taken and AW and W apart
   task automatic drive_window();
     logic [11:0] addresses[6] = '{12'h010, 12'h010, 12'h014, 12'h01C, 12'h100, 12'h00C};
-    awvalid = one_in(2);
-    wvalid = awvalid || one_in(4);
-    awaddr = addresses[$urandom%6];
-    wdata = $urandom;
-    bready = !one_in(4);
-    arvalid = one_in(3);
-    araddr = addresses[$urandom%6];
-    rready = !one_in(4);
+    if (!awvalid || address_taken) begin
+      awvalid = one_in(2);
+      awaddr  = addresses[$urandom%6];
+    end
+    if (!wvalid || value_taken) begin
+      wvalid = one_in(2);
+      wdata  = $urandom;
+    end
+    if (!arvalid || read_taken) begin
+      arvalid = one_in(2);
+      araddr  = addresses[$urandom%6];
+    end
+    bready = !one_in(3);
+    rready = !one_in(3);
     window_cmd_ready = u_window_props.cmd_valid && one_in(2);
     err_invalid = one_in(6);
     err_range = one_in(6);
@@ -333,9 +359,11 @@ module cay_formal_sim_tb;
     $display("formal_sim: flips %0d, retires %0d, flips held behind a slot %0d", flips, retires,
              long_flip_waits);
     $display("formal_sim: set meets clear %0d, irq cycles %0d", set_meets_clear, irqs);
+    $display("formal_sim: AW and W taken apart %0d, writes held %0d, reads held %0d", writes_split,
+             writes_held, reads_held);
     if ((mark_pops == 0) || (flushes == 0) || (credits_exhausted == 0) || (slots == 0)
         || (flips == 0) || (retires == 0) || (long_flip_waits == 0) || (set_meets_clear == 0)
-        || (irqs == 0)) begin
+        || (irqs == 0) || (writes_split == 0) || (writes_held == 0) || (reads_held == 0)) begin
       $display("TEST FAILED: a property was never exercised");
     end else begin
       $display("TEST PASSED");
