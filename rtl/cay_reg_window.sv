@@ -240,7 +240,10 @@ module cay_reg_window
 
   assign fifo_push = write_execute && (write_cmd || write_data) && !fifo_full;
   assign push_dropped = write_execute && (write_cmd || write_data) && fifo_full;
-  assign flush_o = write_execute && write_status && (|write_value[StatusWidth-2:0]);
+  // Flush only when a set command error is cleared. A clear of bits that are
+  // already low must not drop an update that is being queued.
+  assign flush_o = write_execute && write_status
+                && (|(write_value[StatusWidth-1:0] & status_q & CommandErrorMask));
   assign write_resp = (write_error || push_dropped) ? RespSlverr : RespOkay;
 
   // Clear the read-back valid bit on a READ that is dropped too, so the host never takes the

@@ -215,7 +215,7 @@ module cay_window_props
 
   assign status_write = write_go && address_head[ClassStatus];
   assign irq_enable_write = write_go && address_head[ClassIrqEnable];
-  assign expected_flush = status_write && ((value_head & CommandErrorMask) != '0);
+  assign expected_flush = status_write && ((value_head & status & CommandErrorMask) != '0);
   assign dropped = write_go && address_head[ClassCommand]
                 && (fifo_count_q == FifoCountWidth'(CmdFifoDepth));
   assign pushed = write_go && address_head[ClassCommand] && !dropped;
