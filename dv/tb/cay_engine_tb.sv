@@ -665,19 +665,24 @@ module cay_engine_tb
   logic        [ReadBits-1:0] readback_model;
   bit                         set_model;
   bit                         valid_model;
+  bit                         pushed_last;
   bit                         window_expect;
   logic        [        31:0] window_expected;
   logic        [        31:0] window_mask;
+  bit                         taken_expect;
+  logic        [        31:0] taken_expected;
+  logic        [        31:0] taken_mask;
 
   always @(posedge clk) begin
     cay_rdata_t words;
-    bit         pushed;
 
     if (!rst_n) begin
       readback_model = '0;
       set_model      = 1'b0;
       valid_model    = 1'b0;
+      pushed_last    = 1'b0;
       window_expect  = 1'b0;
+      taken_expect   = 1'b0;
       read_pushes    = 0;
       awvalid <= 1'b0;
       wvalid  <= 1'b0;
@@ -686,7 +691,7 @@ module cay_engine_tb
       arvalid <= 1'b0;
       araddr  <= '0;
     end else begin
-      // Check the response to the read taken in the last cycle
+      // Check the response to the read taken two edges ago, which executed in the last cycle
       if (rvalid !== window_expect) begin
         fail($sformatf("window read response %b, expected %b", rvalid, window_expect));
       end else if (window_expect && (((rdata ^ window_expected) & window_mask) != '0)) begin
@@ -697,29 +702,33 @@ module cay_engine_tb
              window_mask
              ));
       end
-      window_expect = 1'b0;
+      window_expect   = taken_expect;
+      window_expected = taken_expected;
+      window_mask     = taken_mask;
+      taken_expect    = 1'b0;
 
-      // Predict the read taken in this cycle from the registers as they stand
-      if (arvalid && arready) begin
-        words         = StagingBits'(readback_model);
-        window_expect = 1'b1;
-        if (araddr == AddrEngine) begin
-          window_expected = 32'(valid_model) << ReadbackValidBit;
-          window_mask     = 32'd1 << ReadbackValidBit;
-        end else begin
-          window_expected = words[32*int'(araddr[7:2])+:32];
-          window_mask     = '1;
-        end
-        window_reads++;
-      end
-
-      // Step the model. A READ written to CMD in the cycle of a set clears read-back valid.
-      pushed = awvalid && awready && (wdata[2:0] == OpRead);
-      if (pushed) window_read_pushes++;
-      if (pushed) valid_model = 1'b0;
+      // Step the model with the write taken at the last edge, which executed in the last cycle.
+      // A READ written to CMD in the cycle of a set clears read-back valid.
+      if (pushed_last) valid_model = 1'b0;
       else if (set_model) valid_model = 1'b1;
       set_model = rd_valid;
       if (rd_valid) readback_model = rd_data;
+      pushed_last = awvalid && awready && (wdata[2:0] == OpRead);
+      if (pushed_last) window_read_pushes++;
+
+      // Predict the read taken at this edge from the registers of its execute cycle
+      if (arvalid && arready) begin
+        words        = StagingBits'(readback_model);
+        taken_expect = 1'b1;
+        if (araddr == AddrEngine) begin
+          taken_expected = 32'(valid_model) << ReadbackValidBit;
+          taken_mask     = 32'd1 << ReadbackValidBit;
+        end else begin
+          taken_expected = words[32*int'(araddr[7:2])+:32];
+          taken_mask     = '1;
+        end
+        window_reads++;
+      end
 
       // Write a READ to CMD for each READ the host sends, and now and then at random
       if (!awvalid || awready) begin
