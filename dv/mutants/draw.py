@@ -103,7 +103,8 @@ def main():
     half = args.count // 2
     picked = shuffle(control, half, args.seed) + shuffle(data, args.count - half, args.seed)
 
-    next_id = len(existing) + 1
+    # Number new rows after the highest id, because a row that left keeps its id retired
+    next_id = max((int(row.split("\t")[0][1:]) for row in existing), default=0) + 1
     with TABLE.open("a" if existing else "w") as table:
         if not existing:
             table.write(HEADER)
