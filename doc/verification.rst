@@ -58,13 +58,26 @@ before the FLIP was pushed and the new one once ENGINE shows the new epoch and
 never goes back, and that the latency is exactly 44 cycles whenever the result
 queue is empty.
 
-The AXI master checks the window's side of the protocol on every channel.
-A response must stay valid and stable until it is taken, AW and W must be
-taken together, one cycle before BVALID, and never while a write response
-waits. AR must be taken one cycle before RVALID, and never while read data
-waits. Every response must answer exactly one request, in order. A write
-offered on both channels with no response waiting must be taken at once. The
-master also checks that its own requests stay valid and stable until taken.
+The AXI master drives AW, W and AR from queues of their own, so an address
+can be taken before, with or after its data, and several requests can be in
+flight on each channel. It checks the window's side of the protocol on every
+channel. A response must stay valid and stable until it is taken, and every
+response must answer exactly one request, in order. No more than four writes
+and four reads may be accepted and unanswered, which is two in the input
+buffer and two waiting responses. No AXI ready may rise after reset before
+``key_ready_o`` does. The master also checks that its own requests stay valid
+and stable until taken.
+
+The ``acl_axi_*`` tests, and any test given ``+AXI_EXACT``, also check the
+channel timing of the AXI4-Lite behaviour section in every cycle. The monitor
+counts the entries of the five buffers from the handshakes it sees, works out
+the cycle in which each write and read must execute, and compares
+``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid`` with those
+counts. The same execute cycles drive the register model of
+``acl_axi_random``, which steps every write and read in execute order, with a
+read ahead of the write executed in its cycle. Only the AXI tests turn the
+check on, so that a change of the window's timing shows up in them and not
+across the whole suite.
 
 By default the master offers AW and W together and keeps BREADY and RREADY
 high. These plusargs change that:
@@ -77,11 +90,14 @@ high. These plusargs change that:
      - Effect
    * - ``+AXI_SKEW=P``
      - 0
-     - Percent of writes whose AW and W are offered apart: AW first, W
-       first, or both after a common gap
+     - Percent of writes whose AW and W wait apart at the head of their
+       queues: AW first, W first, or both after a common gap
    * - ``+AXI_GAP_MAX=N``
      - 4
-     - Longest gap in cycles between AW and W
+     - Longest gap in cycles between AW and W, and before a delayed AR
+   * - ``+AXI_AR_GAP=P``
+     - 0
+     - Percent of reads offered after a gap
    * - ``+AXI_BREADY_LOW=P``
      - 0
      - Percent chance per cycle that BREADY drops for a stretch
@@ -91,6 +107,9 @@ high. These plusargs change that:
    * - ``+AXI_STALL_MAX=N``
      - 8
      - A stretch lasts 1 to N + 1 cycles and is followed by a ready cycle
+   * - ``+AXI_EXACT``
+     - off
+     - Check the channel timing in every cycle, as the AXI tests do
 
 Test plan
 ---------
@@ -187,9 +206,10 @@ gate-level netlist of that build must pass.
        ahead of older ones at 30 % sink ready. LOOKUPS must count every key
        and BANKS only banks that are present
    * - ``acl_axi_backpressure``
-     - ``acl_reg_access`` and ``acl_cmd_errors`` with AW and W skewed and
-       BREADY and RREADY dropped at random, responses held while further
-       writes and reads wait, and a classification with one update
+     - ``acl_reg_access`` and ``acl_cmd_errors`` with AW and W skewed, AR
+       delayed, and BREADY and RREADY dropped at random. Six writes under a
+       held BREADY, of which four must be accepted and two executed, reads
+       going on under a held RREADY, and a classification with one update
    * - ``acl_axi_readback_meet``
      - A READ pushed at every offset around the capture of the READ ahead
        of it, read-back valid sampled in the push cycle and after it, and
@@ -199,6 +219,49 @@ gate-level netlist of that build must pass.
        beside a FIFO_FREE read at every offset around the first pop once
        the sink resumes. The answer, STATUS and the written entry must agree
        with the FIFO_FREE value of that cycle
+   * - ``acl_axi_random``
+     - Random AW, W and AR valid and random BREADY and RREADY against a
+       register model stepped in execute order. Twelve rounds with the
+       engine running, each of at most 60 pushes of ACTION writes, DATA
+       words, IRQ_ENABLE, STATUS, read-only registers and unmapped or
+       unaligned addresses, with FIFO_FREE bounded by the pushes and the
+       actions read back through the engine at the end. Eight rounds with
+       a FLIP held in its drain, where FIFO_FREE, the overflow SLVERR,
+       STATUS, ENGINE and the flush by a clearing write are exact. Every
+       response is checked in order, and ``irq_o`` after each round
+   * - ``acl_axi_throughput``
+     - 64 writes with BREADY high in 64 consecutive AW, W and B handshakes,
+       64 reads in 64 consecutive AR and R handshakes, both together, and
+       64 CMD and DATA pushes, each answered exactly two cycles after its
+       acceptance. The log gives the writes and reads per cycle and the
+       cycles from acceptance to BVALID and RVALID
+   * - ``acl_axi_status_clear``
+     - A STATUS write that clears an overflow (engine held in a drain) or
+       an invalid command (engine running), followed in the next four
+       cycles by DATA 0, DATA 1, a WRITE and a READ of an action. Address
+       and data are taken together, address two cycles ahead, and data two
+       cycles ahead. FIFO_FREE is read in every cycle around the clear, and
+       the action must come back through READBACK with STATUS clear
+   * - ``acl_axi_fifo_full``
+     - 67 DATA pushes, then 67 CMD pushes, one per cycle into a FIFO held by
+       a drain, with FIFO_FREE read beside each one. FIFO_FREE counts down
+       from 64 to 0 beside push 65, pushes 65 to 67 answer SLVERR, STATUS
+       overflow is set from the cycle after push 65 executes, ``irq_o``
+       follows, and the clearing write empties the FIFO
+   * - ``acl_axi_read_after_write``
+     - A read of IRQ_ENABLE and of STATUS (clearing an invalid command)
+       accepted one cycle before, beside and one to three cycles after a
+       write of it. A read once BVALID is seen under a held BREADY, a third
+       write held back by two waiting responses, and a read delayed by two
+       waiting read responses beside a write
+   * - ``acl_axi_reset``
+     - Reset with BREADY and RREADY held and every buffer full, with AW
+       taken ahead of its W, with W taken ahead of its AW, and in random
+       traffic. No response for a transfer taken before the reset, readies
+       low until the cycle after init done (2,049 cycles with counters, 2
+       without), a write and reads offered from the first cycle out of
+       reset taken in that cycle and answered correctly, and an access
+       offered only in that cycle
 
 Reduced build test
 ------------------

@@ -136,6 +136,7 @@ module cay_acl_tb
   `include "cay_acl_tb_preload.svh"
   `include "cay_acl_tb_tests.svh"
   `include "cay_acl_tb_tests_axi.svh"
+  `include "cay_acl_tb_tests_axi_timing.svh"
   `include "cay_acl_tb_tests_churn.svh"
   `include "cay_acl_tb_classify.svh"
   `include "cay_acl_tb_tests_small.svh"

@@ -907,7 +907,6 @@
       "reg_access": test_reg_access();
       "first_keys": test_first_keys();
       "cmd_errors": test_cmd_errors();
-      "axi_backpressure", "axi_readback_meet", "axi_fifo_full_pop": run_axi_test(name);
       "basic_classify": test_basic_classify();
       "throughput": test_throughput();
       "banks": test_banks();
@@ -921,6 +920,9 @@
       "counters": test_counters();
       "reset_traffic": test_reset_traffic();
       "small_classify": test_small_classify();
-      default: run_churn_test(name);
+      default: begin
+        if (name.substr(0, 3) == "axi_") run_axi_test(name);
+        else run_churn_test(name);
+      end
     endcase
   endtask

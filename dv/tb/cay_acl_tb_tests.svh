@@ -11,7 +11,6 @@
     cay_axi_write_t q[$];
     logic [31:0] read_value;
     logic [1:0] read_resp;
-    int unsigned id;
     bit moved;
 
     wait_ready();
@@ -87,35 +86,11 @@
     // Read and write one register in the same cycle
     note("read and write of IRQ_ENABLE in one cycle");
     reg_write(RegIrqEnable, 32'h03);
-    wait_writes_idle();
-    while (read_busy) @(posedge clk);
-
-    // Drive both channels by hand from one falling edge
-    @(negedge clk);
-    id = write_next_id++;
-    read_busy = 1'b1;
-    awaddr = RegIrqEnable;
-    wdata = 32'h1C;
-    awvalid = 1'b1;
-    wvalid = 1'b1;
-    araddr = RegIrqEnable;
-    arvalid = 1'b1;
-    do @(posedge clk); while (!arready);
-    read_taken_cycle = cycle;
-    arvalid <= 1'b0;
-    do @(posedge clk); while (!rvalid);
-    read_value = rdata;
-    read_resp = rresp;
-    read_busy = 1'b0;
-    wait_write(id, resp);
+    write_beside_read(cycle + 4, RegIrqEnable, 32'h1C, RegIrqEnable, resp, read_value, read_resp);
     check(resp == RespOkay && read_resp == RespOkay, "read or write of IRQ_ENABLE not OKAY");
-    if (write_taken_cycle[id] == read_taken_cycle)
-      check(read_value == 32'h03,
-            $sformatf("read beside a write of IRQ_ENABLE returned 0x%08h, expected the old 0x03",
-                      read_value));
-    else
-      fail($sformatf("read and write were not taken together (cycles %0d and %0d)",
-                     read_taken_cycle, write_taken_cycle[id]));
+    check(read_value == 32'h03,
+          $sformatf("read beside a write of IRQ_ENABLE returned 0x%08h, expected the old 0x03",
+                    read_value));
     reg_read(RegIrqEnable, value);
     check(value == 32'h1C, $sformatf("IRQ_ENABLE 0x%08h after the write", value));
     reg_write(RegIrqEnable, 32'h0);

@@ -23,58 +23,13 @@
     axi_rready_low_percent = saved.rready_low;
   endfunction
 
-  // Present a write to one clock edge without waiting for its response
-  task automatic write_at(longint unsigned edge_at, logic [11:0] addr, logic [31:0] value,
-                          output int unsigned id);
-    @(negedge clk);
-    while (cycle < edge_at) @(negedge clk);
-    check(cycle == edge_at, $sformatf("write meant for edge %0d presented at %0d", edge_at, cycle));
-    id = write_next_id++;
-    awaddr = addr;
-    wdata = value;
-    awvalid = 1'b1;
-    wvalid = 1'b1;
-    do @(posedge clk); while (!(awready && wready));
-    check(cycle == edge_at, $sformatf("write meant for edge %0d taken at %0d", edge_at, cycle));
-  endtask
-
-  // Present a write and a read to the same clock edge and collect both answers
-  task automatic write_beside_read(longint unsigned edge_at, logic [11:0] write_addr,
-                                   logic [31:0] write_value, logic [11:0] read_addr,
-                                   output logic [1:0] write_answer, output logic [31:0] read_value,
-                                   output logic [1:0] read_answer);
-    int unsigned id;
-    @(negedge clk);
-    while (cycle < edge_at) @(negedge clk);
-    check(cycle == edge_at, $sformatf("access meant for edge %0d presented at %0d", edge_at, cycle));
-    id = write_next_id++;
-    read_busy = 1'b1;
-    awaddr = write_addr;
-    wdata = write_value;
-    awvalid = 1'b1;
-    wvalid = 1'b1;
-    araddr = read_addr;
-    arvalid = 1'b1;
-    do @(posedge clk); while (!arready);
-    read_taken_cycle = cycle;
-    arvalid <= 1'b0;
-    do @(posedge clk); while (!(rvalid && rready));
-    read_value = rdata;
-    read_answer = rresp;
-    read_busy = 1'b0;
-    wait_write(id, write_answer);
-    check(write_taken_cycle[id] == edge_at && read_taken_cycle == edge_at,
-          $sformatf("write taken at %0d and read at %0d, both meant for edge %0d",
-                    write_taken_cycle[id], read_taken_cycle, edge_at));
-  endtask
-
   // Reset the block between parts of a test and forget its tables
   task automatic axi_reset();
     note("reset between parts");
     stop_source();
     wait_results();
     wait_writes_idle();
-    while (read_busy) @(posedge clk);
+    wait_reads_idle();
     apply_reset();
     sb_reset();
     host = new(SrcTrieEn, PortRangeEn, CountersEn);
@@ -84,33 +39,33 @@
   // Responses held low while further requests wait behind them
   task automatic axi_held_responses();
     logic [31:0] value;
-    logic [1:0] resp;
     int unsigned first_id;
     int unsigned sent_before;
     longint unsigned read_end;
     longint unsigned writes_end;
 
-    // Hold B across four queued writes, reading meanwhile
-    note("BREADY held low across four queued writes");
+    // Hold B across six queued writes: two answered, two held in the buffers, two refused
+    note("BREADY held low across six queued writes");
     wait_writes_idle();
-    while (read_busy) @(posedge clk);
+    wait_reads_idle();
     @(posedge clk);
     hold_bready(150);
     first_id = write_next_id;
     sent_before = write_sent;
-    for (int unsigned i = 0; i < 4; i++) void'(axi_push(RegIrqEnable, 32'(1) << i));
+    for (int unsigned i = 0; i < 6; i++) void'(axi_push(RegIrqEnable, 32'(i + 1)));
     wait_cycles(60);
-    check(write_sent - sent_before == 1,
-          $sformatf("%0d writes taken while the first response waited", write_sent - sent_before));
+    check(write_sent - sent_before == 4,
+          $sformatf("%0d writes accepted while BREADY was low, expected 4", write_sent - sent_before));
     check(write_done == first_id, "a write response taken while BREADY was low");
     reg_read(RegIrqEnable, value);
-    check(value == 32'h1, $sformatf("IRQ_ENABLE 0x%02h read while a write response waited", value));
+    check(value == 32'h2, $sformatf("IRQ_ENABLE 0x%02h read while two responses waited, expected 0x02",
+                                    value));
     wait_writes_idle();
-    for (int unsigned i = 0; i < 4; i++)
+    for (int unsigned i = 0; i < 6; i++)
       check(write_resp[first_id+i] == RespOkay,
             $sformatf("queued write %0d answered %0d", i, write_resp[first_id+i]));
     reg_read(RegIrqEnable, value);
-    check(value == 32'h8, $sformatf("IRQ_ENABLE 0x%02h after the queued writes", value));
+    check(value == 32'h6, $sformatf("IRQ_ENABLE 0x%02h after the queued writes", value));
 
     // Hold R while writes go on
     note("RREADY held low while writes go on");
@@ -127,7 +82,7 @@
         writes_end = cycle;
       end
     join
-    check(value == 32'h8, $sformatf("held read of IRQ_ENABLE returned 0x%02h, expected 0x08", value));
+    check(value == 32'h6, $sformatf("held read of IRQ_ENABLE returned 0x%02h, expected 0x06", value));
     check(writes_end < read_end, $sformatf("writes ended in cycle %0d, behind the held read in %0d",
                                            writes_end, read_end));
     reg_read(RegIrqEnable, value);
@@ -177,12 +132,14 @@
     if (axi_skew_percent == 0 && axi_bready_low_percent == 0 && axi_rready_low_percent == 0) begin
       axi_skew_percent = 60;
       axi_gap_max = 5;
+      axi_ar_gap_percent = 30;
       axi_bready_low_percent = 20;
       axi_rready_low_percent = 20;
       axi_stall_max = 10;
     end
-    note($sformatf("AXI skew %0d%% (gaps up to %0d), BREADY low %0d%%, RREADY low %0d%%, stalls up to %0d",
-                   axi_skew_percent, axi_gap_max, axi_bready_low_percent, axi_rready_low_percent,
+    note($sformatf({"AXI skew %0d%% (gaps up to %0d), AR gaps %0d%%, BREADY low %0d%%, ",
+                    "RREADY low %0d%%, stalls up to %0d"}, axi_skew_percent, axi_gap_max,
+                   axi_ar_gap_percent, axi_bready_low_percent, axi_rready_low_percent,
                    axi_stall_max + 1));
 
     test_reg_access();
@@ -197,8 +154,11 @@
     note($sformatf("B held %0d cycles (longest %0d), R held %0d cycles (longest %0d)",
                    axi_b_held_cycles, axi_b_held_max, axi_r_held_cycles, axi_r_held_max));
     note($sformatf("%0d cycles with a write waiting behind a held response", axi_w_blocked_by_b));
+    note($sformatf("AW taken up to %0d ahead of its W, W up to %0d ahead of its AW",
+                   axi_aw_ahead_max, axi_w_ahead_max));
     check(axi_writes_aw_first > 0 && axi_writes_w_first > 0 && axi_writes_delayed > 0,
           "some write order never drawn");
+    check(axi_aw_ahead_max > 0 && axi_w_ahead_max > 0, "AW and W were never taken apart");
     check(axi_b_held_max > 1 && axi_r_held_max > 1, "no response held for more than a cycle");
     check(axi_w_blocked_by_b > 0, "no write waited behind a held response");
   endtask
@@ -240,12 +200,15 @@
     note($sformatf("second READ pushed 1 to %0d cycles after the first", capture_delay + 8));
     for (int unsigned offset = 1; offset <= capture_delay + 8; offset++) begin
       wait_engine_idle();
-      while (read_busy) @(posedge clk);
+      wait_reads_idle();
 
       // Push the first READ, then the second beside a read of ENGINE
       edge_at = cycle + 3;
-      write_at(edge_at, RegCmd, read_word, id);
+      id = axi_push_at(edge_at, RegCmd, read_word);
       write_beside_read(edge_at + offset, RegCmd, read_word, RegEngine, resp, engine, read_resp);
+      check(write_taken_cycle[id] == edge_at,
+            $sformatf("offset %0d: first READ taken in cycle %0d, meant for %0d", offset,
+                      write_taken_cycle[id], edge_at));
       check(resp == RespOkay && read_resp == RespOkay,
             $sformatf("offset %0d: READ push answered %0d, ENGINE read %0d", offset, resp, read_resp));
       valid_beside = engine[EngineReadback];
@@ -399,11 +362,14 @@
     axi_knobs_restore(saved);
   endtask
 
+  // Every AXI test checks the window against the buffers of the specification
   task automatic run_axi_test(string name);
+    axi_exact = 1'b1;
     case (name)
       "axi_backpressure": test_axi_backpressure();
       "axi_readback_meet": test_axi_readback_meet();
       "axi_fifo_full_pop": test_axi_fifo_full_pop();
-      default: fail($sformatf("unknown test %s", name));
+      default: run_axi_timing_test(name);
     endcase
+    note($sformatf("%0d cycle-exact window checks", axi_exact_checks));
   endtask
