@@ -800,16 +800,17 @@
   task automatic read_at_offset(logic [11:0] addr, logic [31:0] write_value, int offset,
                                 output logic [31:0] read_value, output logic [1:0] write_answer);
     longint unsigned t = cycle + 6;
+    longint unsigned read_at = longint'(t) + longint'(offset);
     int unsigned write_id;
     int unsigned read_id;
     logic [1:0] read_answer;
     write_id = axi_push_at(t, addr, write_value);
-    read_id  = axi_read_push(addr, longint'(t) + offset);
+    read_id  = axi_read_push(addr, read_at);
     wait_read(read_id, read_value, read_answer);
     wait_write(write_id, write_answer);
-    check(write_taken_cycle[write_id] == t && read_taken_at[read_id] == longint'(t) + offset,
+    check(write_taken_cycle[write_id] == t && read_taken_at[read_id] == read_at,
           $sformatf("write accepted in cycle %0d and read in %0d, meant for %0d and %0d",
-                    write_taken_cycle[write_id], read_taken_at[read_id], t, longint'(t) + offset));
+                    write_taken_cycle[write_id], read_taken_at[read_id], t, read_at));
     check(read_answer == RespOkay, $sformatf("read of 0x%03h answered %0d", addr, read_answer));
   endtask
 
