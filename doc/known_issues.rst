@@ -129,14 +129,6 @@ Targets and checks
      - The window has no testbench of its own. It is covered by the
        top-level tests and by the formal proof of its STATUS, flush and
        interrupt rules.
-   * - AXI channel timing (``acl_axi_*``, 18 tests)
-     - Failing, listed as known-fail. The tests check the registered
-       channels of the AXI4-Lite behaviour section (two-entry buffers,
-       independent AW and W readies, execution in the cycle after
-       acceptance and a response one cycle later). The register window in
-       this tree still answers one cycle after acceptance and takes AW and W
-       together, so every cycle-exact check fails. The other top-level tests
-       leave the exact check off and pass.
 
 Test infrastructure
 -------------------
