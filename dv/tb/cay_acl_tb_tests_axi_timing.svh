@@ -138,11 +138,11 @@
     case (kind)
       KindIrqEnable: model_irq_enable = e.data[4:0];
       KindStatus: begin
-        model_status = model_status & ~e.data[4:0];
-        if (e.data[3:0] != 0) begin
+        if ((e.data[3:0] & model_status[3:0]) != 0) begin
           model_fifo = 0;
           model_flushes++;
         end
+        model_status = model_status & ~e.data[4:0];
       end
       KindCmd, KindData: begin
         if (kind == KindCmd && e.data[2:0] == 3'(OpRead)) model_readback_valid = 1'b0;
@@ -325,7 +325,8 @@
     end
   endfunction
 
-  // Random writes for the frozen engine: pushes that fill the FIFO, then one flush
+  // Random writes for the frozen engine: pushes that fill the FIFO, then a STATUS write that
+  // flushes only when it clears a command error that is set
   function automatic void frozen_writes(ref cay_axi_write_t q[$], input int unsigned count);
     cay_axi_write_t w;
     int unsigned opcodes[] = '{0, 1, 2, 2, 4, 5, 6, 7};
