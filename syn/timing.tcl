@@ -89,7 +89,7 @@ if {$top eq "cay_acl"} {
   set stage_cells [leaf_cells u_*_trie/gen_stage*/*]
   set root_cells [leaf_cells u_*_trie/u_root/*]
   set counter_cells [leaf_cells u_resolve/gen_counters.u_counters/*]
-  set window_read [leaf_cells u_window/*rdata*]
+  set window_read [leaf_cells u_window/*u_read_response*]
 
   named_path "slot bus to tables" $slot_bus $clocked
   named_path "slot bus to banks" $slot_bus $banks
