@@ -257,10 +257,11 @@ reviewed in the same way, from the requirements and the changed plan only.
        the command decode. On the die this path is longer than the old one,
        which ended in the engine.
      - minor
-     - None in the RTL. Cycle timing must not change, so no register is
-       added. The path is timed as input to register by ``make synth`` and
-       must be checked again in a layout of the whole block.
-     - ``make synth`` input to register slack
+     - Revised by R25. The path now starts at the register window's channel
+       buffer flops, so no block input reaches the slot registers. It must
+       still be checked in a layout of the whole block.
+     - ``make synth`` input to register slack and the named paths from the
+       engine to each unit's slot register gates
    * - R24
      - ``test_en_i`` is high while a WRITE is held and a DATA command is at
        the FIFO head. Every copy's gate is open, so the held target and data

@@ -16,8 +16,9 @@ Targets and checks
      - Status and reason
    * - Full-size timing at 450 MHz (``make synth``)
      - Met before placement only. The worst slack of ``make synth`` is
-       +192 ps (input to register) and +482 ps (register to register) at
-       2,222 ps with an ideal clock and no wire load. The layout of the
+       +482 ps (register to register, in a bank) and +611 ps (input to
+       register) at 2,222 ps with an ideal clock and no wire load, and no
+       path runs from a block input to a block output. The layout of the
        whole block has not been timed (see Layout below).
    * - Timing margin of the trie stages
      - ``make synth`` (slow corner, before placement) shows the trie data
@@ -87,10 +88,11 @@ Targets and checks
        read-back ports carry only bits that the unit uses.
    * - Slot load path across the units
      - The engine's load enable and next operation reach the slot registers
-       of eight table groups combinationally, starting at the AXI write
-       inputs (a STATUS clear flushes the FIFO head) and the command decode.
-       ``make synth`` times this path without wires. A layout of the whole
-       block has not been made, so its length on the die is not known.
+       of eight table groups combinationally. The path starts at the
+       register window's channel buffer flops (+573 ps in ``make synth``)
+       and at the engine's own flops (+841 ps), no longer at an AXI input.
+       ``make synth`` times it without wires. A layout of the whole block
+       has not been made, so its length on the die is not known.
    * - Init done registered twice
      - Not folded. The register window delays init done by one cycle to open
        its ports, and the key front end's ready register plans key ready from

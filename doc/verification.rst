@@ -923,7 +923,7 @@ operation.
      - Worst slack (ps)
    * - ``rst_ni`` at the top level
      - 1
-     - 20,225
+     - 20,204
      - 1,791
    * - ``retire_q`` in each bank (retire copy strobe to the entry clock gates)
      - 1
@@ -975,9 +975,9 @@ Results
 ~~~~~~~
 
 The figures below come from ``make synth`` on the default build with the slot
-registers in the units. Synthesis took 52 minutes (29 for the canonicalizing
-pass, 24 for the mapping) with a peak of 0.9 GB on a machine shared with two
-layout runs and the tests. The top-level OpenSTA run took about 3.4 GB.
+registers in the units and the registered AXI channels of the register window.
+The whole target took 38 minutes on a machine shared with a layout run and the
+tests, and the top-level OpenSTA run about 3.4 GB.
 
 .. list-table:: Full-size netlist
    :header-rows: 1
@@ -985,16 +985,16 @@ layout runs and the tests. The top-level OpenSTA run took about 3.4 GB.
    * - Figure
      - Value
    * - Cells
-     - 4,286,199
+     - 4,284,867
    * - Flops
-     - 711,399
+     - 711,566
    * - Clock gates
      - 2,088
    * - Macros
      - 480 ``fakeram7_256x256``, 34 ``fakeram7_2048x39``, 16
        ``fakeregfile_128x64``
    * - Area
-     - 2,061,180 um2, of which 1,438,400 um2 in macros
+     - 2,061,042 um2, of which 1,438,400 um2 in macros
 
 .. list-table:: Worst slack of each path group (ps)
    :header-rows: 1
@@ -1006,28 +1006,57 @@ layout runs and the tests. The top-level OpenSTA run took about 3.4 GB.
      - 482
      - Bank entry select register to an entry's clock gate (bank run)
    * - in2reg
-     - 192
-     - ``s_axi_awaddr_i`` through the register window's write decode, the
-       engine's pop and load enable to the clock gate of the source trie's
-       far slot register
+     - 611
+     - ``test_en_i`` to a bank's clock gates
    * - reg2out
-     - 1,307
+     - 1,317
      - Result queue read pointer to ``result_o``
    * - in2out
-     - 1,241
-     - ``s_axi_wvalid_i`` to ``s_axi_wready_o``
+     - none
+     - No path from a block input to a block output
 
 OpenSTA checks the enable of a latch-based clock gate against the falling
 edge, when the latch opens, and allows time borrowing up to the rising edge.
-The worst path of the bank run (entry select to an entry's gate) and of the
-input group (an AXI write address, through the window's write decode and the
-engine's load enable, to a slot register's gate) both end at such a latch,
-with half a cycle to spare before borrowing. The input path lost about 100 ps
-when the slot registers moved into the units, because the load enable now
-reaches eight gates in six units instead of one gate in the engine. Wires are
-not counted before placement (design review R23). The worst top-level register
-path starts at the register window's write response flop and ends at the same
-gates, at 585 ps.
+The worst path of the bank run (entry select to an entry's gate) ends at such
+a latch, with half a cycle to spare before borrowing.
+
+Every AXI input of the register window ends in the window's channel buffers,
+and every AXI output is driven by a flop, so the input-to-output group is
+empty. The run checks both. The label ``axi past window`` times every path
+from an ``s_axi_*`` input to a flop, macro or output outside the window, and
+the target fails when it finds one or when the input-to-output group has a
+path. Before the change, the worst input path ran from ``s_axi_awaddr_i``
+through the write decode, the STATUS clear, the engine's pop and load enable
+to the clock gate of the source trie's far slot register, at +192 ps, and
+``s_axi_wvalid_i`` reached ``s_axi_wready_o`` at +1,241 ps. The load enable
+now starts at the window's flops. The worst top-level register path runs from
+the valid flop of the window's write address buffer, through the engine's pop
+and load enable, to the same gate, at +573 ps. From the engine's own flops the
+slot register gates of every unit are reached with +841 ps. Wires are not
+counted before placement (design review R23 and R25).
+
+The key and result ports each belong to one unit, the key ports to the key
+front end and ``result_ready_i`` to the resolve's result queue. Three paths
+from them end in another unit. They cross the top through the key and result
+handshakes, which the front end and the engine count:
+
+.. list-table:: Block inputs that end outside their own unit (ps)
+   :header-rows: 1
+
+   * - From
+     - To
+     - Slack
+   * - ``key_valid_i``
+     - Engine in-flight counters, through the key handshake
+     - 1,291
+   * - ``result_ready_i``
+     - Engine in-flight counters, through the result handshake
+     - 1,414
+   * - ``result_ready_i``
+     - Front end key ready register, through the returned credit
+     - 1,377
+
+No path from ``key_i`` leaves the front end.
 
 .. list-table:: Named paths and bank stages (ps)
    :header-rows: 1
@@ -1044,37 +1073,37 @@ gates, at 585 ps.
      - 0
      - 339
    * - Hit vector into the bank encoders (bank encode stage)
-     - 1,663
-     - 540
+     - 1,599
+     - 616
      - 0
-     - 540
+     - 616
    * - Trie access cycle (rank popcount, base add, address mux to 16 macro
        address pins)
-     - 823
-     - 1,349
-     - 549
-     - 801
+     - 803
+     - 1,369
+     - 532
+     - 837
    * - Trie data cycle (macro read data, row select, node decode, walk
        register)
-     - 992
-     - 1,218
+     - 993
+     - 1,195
      - 0
-     - 1,218
+     - 1,195
    * - Root epoch select and root decode
-     - 1,227
-     - 975
+     - 1,232
+     - 971
      - 0
-     - 975
+     - 971
    * - Counter bypass (read slot decode, forward select)
-     - 893
-     - 1,293
+     - 894
+     - 1,292
      - 553
-     - 741
-   * - Register window read mux
-     - 1,751
-     - 431
+     - 739
+   * - Register window read mux (read select to the read response buffer)
+     - 1,660
+     - 553
      - 0
-     - 431
+     - 553
    * - Bank operand load (assembly stage, to the bank pins)
      - 768
      - 205
@@ -1091,10 +1120,10 @@ gates, at 585 ps.
      - 0
      - 629
    * - Cross-bank encode stage
-     - 1,648
-     - 566
+     - 1,700
+     - 512
      - 0
-     - 566
+     - 512
 
 In the compare stage the key's epoch register drives 641 pins in the 128
 entries (580 fF), which takes 1.0 ns before placement. Every bank stage holds
