@@ -138,11 +138,12 @@
     case (kind)
       KindIrqEnable: model_irq_enable = e.data[4:0];
       KindStatus: begin
-        model_status = model_status & ~e.data[4:0];
-        if (e.data[3:0] != 0) begin
+        // Flush only when a written one meets a command error bit that is set
+        if ((e.data[3:0] & model_status[3:0]) != 0) begin
           model_fifo = 0;
           model_flushes++;
         end
+        model_status = model_status & ~e.data[4:0];
       end
       KindCmd, KindData: begin
         if (kind == KindCmd && e.data[2:0] == 3'(OpRead)) model_readback_valid = 1'b0;
@@ -420,8 +421,18 @@
       model_traffic(q, reads);
     end
 
-    // Empty the FIFO, clear STATUS and let the FLIP finish
+    // Overflow the FIFO unless a command error is set, so that the clear below flushes it
     set_knobs(0, 0, 0, 0, 1);
+    read_status(value);
+    if ((value & 32'(CommandErrorMask)) == 0) begin
+      q.delete();
+      reg_read(RegFifoFree, value);
+      repeat (value + 1) q.push_back('{addr: RegDataBase, data: 32'h0});
+      stream_blind(q);
+      wait_writes_idle();
+    end
+
+    // Empty the FIFO, clear STATUS and let the FLIP finish
     reg_write(RegStatus, 32'h1F);
     thaw_engine();
     read_status(value);
