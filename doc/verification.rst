@@ -262,6 +262,44 @@ gate-level netlist of that build must pass.
        without), a write and reads offered from the first cycle out of
        reset taken in that cycle and answered correctly, and an access
        offered only in that cycle
+   * - ``acl_axi_status_no_flush``
+     - STATUS written with 0x1F while only the epoch fault is set, between
+       DATA 8 and DATA 9 of a 32-word trie word write queued behind a FLIP
+       held in its drain. FIFO_FREE must read 55 before and after the write
+       and 31 with the whole write queued, STATUS must read zero, and the
+       word must read back unchanged in all 32 words. Busy is held by the
+       drain in this case, so FIFO_FREE and the read-back are what tell a
+       flush apart. Then, with only overflow set and the FIFO full, STATUS
+       0x0E must keep the FIFO full (a CMD push answers SLVERR) and 0x1F
+       must empty it and the staging buffer. Last, with only the invalid
+       command bit set, STATUS 0x04 must leave it set and the engine must
+       still discard a WRITE
+   * - ``acl_axi_recovery_held``
+     - An invalid command as the second write of an update, and a range
+       error right behind a FLIP, each pushed under a held BREADY so that
+       two more writes of the update wait in the AW and W buffers and the
+       rest wait at the master when the error is raised. The recovery steps
+       of the specification are followed in order. The update sent again
+       ahead of the FLIP, or only its retire writes behind it, runs under
+       random BREADY stalls, and the tables, STATUS and the classified keys
+       must agree with the reference model
+   * - ``acl_axi_readback_poll_held``
+     - A READ pushed under a held BREADY while the data of the READ ahead
+       of it is valid, once behind two waiting write responses and once
+       executed at once. A poll before the READ executes must see the old
+       data still valid. The first read-back valid seen once the READ's
+       response has been taken must come with the new READ's data
+   * - ``acl_axi_readback_pair_held``
+     - READBACK 0 and 1 read under RREADY held for 1, 12 and 60 cycles and
+       the next READ pushed once their data has returned, which must give
+       the first READ's pair. With both reads executed and their data still
+       held, a READ pushed then must not change that data. With an ENGINE
+       read ahead of them, READBACK 1 waits in the AR buffer, and a READ
+       pushed before the data returns must give the first READ's low word
+       with the second READ's high word
+   * - ``acl_axi_wstrb_prot``
+     - IRQ_ENABLE and an action written with WSTRB 0x0, 0x1, 0x6, 0x8, 0xE
+       and 0xF and AWPROT and ARPROT at six values, each read back whole
 
 Reduced build test
 ------------------

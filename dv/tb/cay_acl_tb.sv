@@ -52,15 +52,18 @@ module cay_acl_tb
   logic awvalid;
   logic awready;
   logic [11:0] awaddr;
+  logic [2:0] awprot = '0;
   logic wvalid;
   logic wready;
   logic [31:0] wdata;
+  logic [3:0] wstrb = 4'hF;
   logic bvalid;
   logic bready;
   logic [1:0] bresp;
   logic arvalid;
   logic arready;
   logic [11:0] araddr;
+  logic [2:0] arprot = '0;
   logic rvalid;
   logic rready;
   logic [31:0] rdata;
@@ -88,18 +91,18 @@ module cay_acl_tb
       .s_axi_awvalid_i(awvalid),
       .s_axi_awready_o(awready),
       .s_axi_awaddr_i (awaddr),
-      .s_axi_awprot_i (3'b000),
+      .s_axi_awprot_i (awprot),
       .s_axi_wvalid_i (wvalid),
       .s_axi_wready_o (wready),
       .s_axi_wdata_i  (wdata),
-      .s_axi_wstrb_i  (4'hF),
+      .s_axi_wstrb_i  (wstrb),
       .s_axi_bvalid_o (bvalid),
       .s_axi_bready_i (bready),
       .s_axi_bresp_o  (bresp),
       .s_axi_arvalid_i(arvalid),
       .s_axi_arready_o(arready),
       .s_axi_araddr_i (araddr),
-      .s_axi_arprot_i (3'b000),
+      .s_axi_arprot_i (arprot),
       .s_axi_rvalid_o (rvalid),
       .s_axi_rready_i (rready),
       .s_axi_rdata_o  (rdata),
@@ -137,6 +140,7 @@ module cay_acl_tb
   `include "cay_acl_tb_tests.svh"
   `include "cay_acl_tb_tests_axi.svh"
   `include "cay_acl_tb_tests_axi_timing.svh"
+  `include "cay_acl_tb_tests_axi_review.svh"
   `include "cay_acl_tb_tests_churn.svh"
   `include "cay_acl_tb_classify.svh"
   `include "cay_acl_tb_tests_small.svh"

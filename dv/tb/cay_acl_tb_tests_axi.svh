@@ -369,7 +369,7 @@
       "axi_backpressure": test_axi_backpressure();
       "axi_readback_meet": test_axi_readback_meet();
       "axi_fifo_full_pop": test_axi_fifo_full_pop();
-      default: run_axi_timing_test(name);
+      default: run_axi_review_test(name);
     endcase
     note($sformatf("%0d cycle-exact window checks", axi_exact_checks));
   endtask
