@@ -270,3 +270,76 @@ reviewed in the same way, from the requirements and the changed plan only.
      - Not a fault. ``test_en_i`` opens every clock gate for scan and must
        be low in operation, as before the change.
      - ``match_unit`` (clock gates forced open)
+
+Registered AXI channels
+-----------------------
+
+The register window was rebuilt so that no AXI input reaches past its own
+registers. Each of the five channels has a two-entry buffer with a registered
+ready, and a write or read executes in the cycle after it is accepted, unless
+two responses wait. Decode, the FIFO push, SLVERR, the STATUS clear and its
+flush act on the executing write, so every output of the window to the engine
+comes from the window's flops. Key latency, slot timing and the register map
+are unchanged. The change was reviewed from the requirements and the changed
+specification only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R25
+     - ``awready`` and ``wready`` were ``awvalid && wvalid && (!bvalid ||
+       bready)``, a combinational path from AXI inputs to AXI outputs that
+       an integrator cannot place behind a standard interconnect. The AXI
+       write address also reached the slot register gates of six units
+       through the STATUS flush and the engine's load enable (R23).
+     - minor
+     - Two-entry buffers on every channel with registered readies, and
+       execution from the buffer heads. A write is answered two cycles
+       after acceptance, and one write and one read per cycle are still
+       sustained.
+     - ``acl_axi_throughput``, ``acl_axi_random``, ``acl_axi_reset``,
+       ``make synth`` (no input-to-output path, no AXI input past the window)
+   * - R26
+     - No command error is set and only the epoch fault bit is. DATA 0 to
+       8 of a 32-word trie write are queued, then an interrupt handler
+       writes STATUS = 0x1F, then DATA 9 to 31 and the WRITE. A flush on any
+       one in bits 3:0 empties the FIFO and the staging buffer, so the node
+       is written valid with words 0 to 8 zero and no error is reported.
+       This held before the change as well.
+     - serious
+     - A STATUS write flushes only when one of its bits 3:0 meets a command
+       error bit that is set at the start of its execute cycle. The engine
+       is then already halted, so no update can be cut.
+     - ``acl_axi_status_no_flush``, window proof in ``make formal``
+   * - R27
+     - Writes of a failed update still wait in the AW and W buffers under a
+       held BREADY while the host reads ENGINE idle and clears STATUS. A
+       waiting write then executes, the engine discards it in the cycle of
+       the clear, the discard bit is set again, and the resent update is
+       discarded whole.
+     - minor
+     - The recovery steps now wait for every write response first and read
+       STATUS again after the clear, repeating while a command error is set.
+     - ``acl_axi_recovery_held``
+   * - R28
+     - READ A's data is valid. READ B waits in the buffers behind two write
+       responses while the host polls read-back valid and takes A's data
+       for B.
+     - minor
+     - The host polls read-back valid only after the READ's write response.
+       Reads and writes are stated to be ordered only by responses.
+     - ``acl_axi_readback_poll_held``
+   * - R29
+     - READBACK 0 and 1 wait in the AR buffer under a held RREADY while the
+       next READ is pushed and captured, so the pair returns B's data or a
+       torn A and B pair.
+     - minor
+     - The next READ is pushed only after the data of the READBACK reads has
+       returned.
+     - ``acl_axi_readback_pair_held``
