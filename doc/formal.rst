@@ -253,7 +253,7 @@ is not assumed to hold a request until it is taken.
        execute cycle
    * - ``FlushOnErrorClear_P``
      - ``flush_o`` is high in exactly the cycles in which a write to STATUS
-       with any of bits 3:0 set executes
+       executes whose bits 3:0 have a one where STATUS holds a command error
    * - ``SetWinsOverClear_P``
      - A hardware set of a STATUS bit in the execute cycle of a
        write-one-to-clear of that bit leaves it set

@@ -609,7 +609,9 @@ equivalent with eqy, so none is waived. M13 and M14 sit in the resolve's
 branch without counters, which only the smallest build contains, so their test
 is ``match_unit_min``. M11, which keeps read-back valid from ever rising,
 survived ``acl_reg_access`` at first. That test now reads a table back and
-follows read-back valid, and kills it. M12 is caught by ``formal_sim``.
+follows read-back valid, and kills it. M12 left the table when the window's
+channels were registered, because its line was gone, and M31 was drawn in its
+place. M31 is caught by ``formal_sim``.
 
 Continuous integration
 ----------------------
