@@ -42,7 +42,10 @@ make-before-break updates through two epochs. The label encoding follows
 - Updates through a 64-deep command FIFO, one key slot per table write, epoch
   flip with drain of the old epoch's keys and retire copy. Command errors halt
   the engine until cleared, and clearing flushes the queue.
-- AXI4-Lite register window with status, interrupt and read-back. The C
+- AXI4-Lite register window with status, interrupt and read-back. Every AXI
+  channel has a two-entry buffer with a registered ready, so no AXI input
+  reaches an output or goes past the window, and one write and one read per
+  cycle are sustained. The C
   register header is `sw/include/cay_acl_regs.h`.
 - Build options: `SrcTrieEn`, `PortRangeEn` and `CountersEn` remove the source
   trie, the range encoder and the counters. The smallest build removes all
@@ -120,7 +123,8 @@ Figures from `make test` are printed by the named test in its log under
 | Formal proofs | all pass | 5 of 5 unbounded proofs pass | `make formal` |
 | Coverage of the top-level and wrappers tests | 90 % of lines and branches, every cover point | 100.0 % lines (452 of 452), 99.2 % branches (246 of 248), 15 of 15 cover points | `make coverage` in `.ci/run` |
 | Mutants | every one killed, at most two waived | 28 killed, 2 proved equivalent by eqy (M04, M21), none waived | `make mutants` |
-| Synthesis, full size | 450 MHz at the slow corner | +192 ps worst slack before placement, met | `make synth` |
+| AXI writes and reads per cycle, BREADY and RREADY high | one of each per cycle | 1.000 writes and 1.000 reads per cycle (64 of each in 64 cycles), each answered 2 cycles after acceptance | `make test`, `acl_axi_throughput` |
+| Synthesis, full size | 450 MHz at the slow corner | +482 ps worst slack before placement, met | `make synth` |
 | CI run time, 8 cores | about half an hour | 2,126 s, every step passed (`make test` 1,988 s with 67 of 67 tests, mutants 534 s), on a machine shared with a gate-level build | `.ci/run` on a clean clone |
 | CI run time, 2 cores | about half an hour | 5,645 s before the shared builds, every step passed; not measured since, missed | `.ci/run` under `taskset -c 0,1` |
 
@@ -143,15 +147,17 @@ no net of the top level other than the reset has more than 64 loads:
 
 | Figure | Value |
 |--------|-------|
-| Cells | 4,286,199 |
-| Flops | 711,399 |
+| Cells | 4,284,867 |
+| Flops | 711,566 |
 | Clock gates | 2,088 |
 | Macros | 480 `fakeram7_256x256`, 34 `fakeram7_2048x39`, 16 `fakeregfile_128x64` |
 | Area | 2.06 mm2, of which 1.44 mm2 in macros |
 | Worst slack, register to register | +482 ps (bank entry select to an entry's clock gate) |
-| Worst slack, input to register | +192 ps (AXI write address to a slot register's clock gate) |
-| Worst slack, register to output | +1,307 ps |
-| Worst slack, input to output | +1,241 ps |
+| Worst slack, input to register | +611 ps (`test_en_i` to a bank's clock gates) |
+| Worst slack, register to output | +1,317 ps |
+| Worst slack, input to output | no path |
+| Window buffer to the farthest slot register gate | +573 ps (write address buffer valid, through the engine's load enable) |
+| AXI inputs past the register window | no path |
 
 The named paths and the logic delay of each bank stage (every one under
 1.1 ns) are in the timing section of `doc/verification.rst`.
@@ -166,20 +172,19 @@ entries (one row of two 2048 x 39 macros instead of eight), because only the
 row select differs. A rule bank is laid out with 8 of its 128 entries, which
 are all alike. Each unit's ports carry only what it uses, and each die is
 sized for its cells at about 40 % to 50 % utilization unless its pins need
-more edge (layout section of `doc/verification.rst`). On the current RTL two
-units pass, the rule bank and the trie stage. The port change altered the
-RTL of every other unit, so the earlier passes of the register window and
-the port range encoder no longer count, and the other units have not been
-run since:
+more edge (layout section of `doc/verification.rst`). On the current RTL
+five units pass: the rule bank, the trie stage, the port range encoder, the
+key front end and the update engine. Those runs had 8 threads each, one run
+at a time beside tests and synthesis:
 
 | Unit | Size | Result | Measured by |
 |------|------|--------|-------------|
 | `cay_tcam_bank` | 8 of 128 entries, 553 pins, 74 um square die, 15,730 cells, 2,461 um2 at 48 % | passed: 15,125 nets routed, none unrouted, no overflow, 0 DRC; setup +568.2 ps (WC), +598.9 ps (BC); hold +40.5 ps (WC), +41.2 ps (BC); recovery +1,626.5 ps and removal +38.5 ps (WC); 133 minutes with 8 threads on a machine shared with tests, synthesis and a second layout, 7.3 GB | `make pnr-cay_tcam_bank PNR_CORES=8` |
 | `cay_trie_stage` | 64 words, 2,601 pins, 4 macros, 144 um square die, 17,201 cells, 7,871 um2 at 39 % | passed: 16,371 nets routed, none unrouted, no overflow, 0 DRC; setup +313.2 ps (WC), +1,135.3 ps (BC); hold +34.8 ps (WC), +23.8 ps (BC); recovery +1,597.9 ps and removal +69.2 ps (WC); 88 minutes with 8 threads on a shared machine, 10.3 GB | `make pnr-cay_trie_stage PNR_CORES=8` |
-| `cay_reg_window` | full size | not run since the port change; passed before it (17,373 cells, 0 DRC, setup +651.8 ps WC, hold +36.9 ps WC, 98 minutes, 5.2 GB) | `make pnr-cay_reg_window` |
-| `cay_port_range` | full size | not run since the port change; passed before it (11,790 cells, 0 DRC, setup +844.1 ps WC, hold +28.5 ps BC, 33 minutes, 3.7 GB) | `make pnr-cay_port_range` |
-| `cay_key_frontend` | full size, 875 pins | not run since the port change; before it (2,879 pins, 160 um die) stopped at the start of detailed routing after 122 minutes, no overflow, setup +709.3 ps and hold +1.4 ps (WC) after clock tree synthesis | `make pnr-cay_key_frontend` |
-| `cay_update_engine` | full size, 1,125 pins | not run since the port change; before the slot bus copies (3,253 pins, 180 um die) killed for memory at 8.9 GB in the first detailed routing pass, no overflow, setup +804.1 ps and hold 0.0 ps (BC) after clock tree synthesis | `make pnr-cay_update_engine` |
+| `cay_reg_window` | full size, with the registered AXI channels | not finished on the current RTL; passed before the port change (17,373 cells, 0 DRC, setup +651.8 ps WC, hold +36.9 ps WC, 98 minutes, 5.2 GB) | `make pnr-cay_reg_window` |
+| `cay_port_range` | full size, 147 pins, 11,596 cells, 1,350 um2 at 48 % | passed: 11,033 nets routed, none unrouted, no overflow, 0 DRC; setup +611.2 ps (WC), +635.8 ps (BC); hold +39.2 ps (WC), +30.3 ps (BC); recovery +1,194.7 ps and removal +47.5 ps (WC); 34 minutes, 5.2 GB | `make pnr-cay_port_range PNR_CORES=8` |
+| `cay_key_frontend` | full size, 875 pins, 30,090 cells, 4,127 um2 at 51 % | passed: 29,033 nets routed, none unrouted, no overflow, 0 DRC; setup +625.0 ps (WC), +642.9 ps (BC); hold +27.2 ps (WC), +18.3 ps (BC); recovery +1,069.9 ps and removal +21.4 ps (WC); 72 minutes, 10.1 GB | `make pnr-cay_key_frontend PNR_CORES=8` |
+| `cay_update_engine` | full size, 1,125 pins, 68 um die (set by the pins), 8,481 cells, 956 um2 at 22 % | passed: 7,745 nets routed, none unrouted, no overflow, 0 DRC; setup +853.5 ps (WC), +1,125.2 ps (BC); hold +50.1 ps (WC), +46.9 ps (BC); recovery +1,241.9 ps and removal +39.4 ps (WC); 25 minutes, 5.0 GB | `make pnr-cay_update_engine PNR_CORES=8` |
 | `cay_trie_root` | full size, 2,504 pins | not run since the port change; before it stopped in global routing after 43 minutes, setup +495.5 ps and hold +10.8 ps (BC) after clock tree synthesis | `make pnr-cay_trie_root` |
 | `cay_trie_result` | 2,048 of 16,384 entries, 236 pins | not run since the port change; before it (1,240 pins, 126 x 192 um die) stopped in the fourth detailed routing pass with 9 violations after the third, setup +729.5 ps and hold +37.6 ps (BC) after clock tree synthesis | `make pnr-cay_trie_result` |
 | `cay_resolve` | full size, 2,323 pins, 18 macros | never run | `make pnr-cay_resolve` |
