@@ -185,7 +185,9 @@ def relative(path):
 
 
 def run_logged(command, log_path, timeout, cwd=ROOT, append=False, env=None):
-    # Run in a new process group so that the wall-clock limit can stop every child
+    # Run in a process group of its own, so that the wall-clock limit can stop
+    # every child. A new session would also give the child a scheduler
+    # autogroup of its own, in which the caller's nice value no longer counts.
     with open(log_path, "a" if append else "w") as log:
         log.write("$ " + " ".join(str(c) for c in command) + "\n\n")
         log.flush()
@@ -195,7 +197,7 @@ def run_logged(command, log_path, timeout, cwd=ROOT, append=False, env=None):
             stdout=log,
             stderr=subprocess.STDOUT,
             stdin=subprocess.DEVNULL,
-            start_new_session=True,
+            process_group=0,
             env=env,
         )
         try:
@@ -289,13 +291,17 @@ def build_stamp(out, top, settings, since=None):
     return "\n".join(lines) + "\n"
 
 
+LOCKED = "locked"
+
+
 class Build:
     """One testbench, Verilator and then the C++ compile.
 
     A lock file beside the build folder is held from the start of Verilator
     to the end of the compile, so that two runners in one tree (make test and
     the mutant reference) never build the same testbench at once. The second
-    one waits and then reuses the build when its stamp still matches.
+    one waits without holding a core and then reuses the build when its stamp
+    still matches.
     """
 
     def __init__(self, build_name, top, opt, coverage):
@@ -320,11 +326,23 @@ class Build:
             self.lock.close()
             self.lock = None
 
-    # Take the lock, then reuse or verilate. True when the build can go on.
-    def verilate(self):
+    # Take the lock, or with wait=False report whether another runner holds it
+    def take_lock(self, wait):
         self.out.mkdir(parents=True, exist_ok=True)
-        self.lock = open(self.out.parent / f"{self.top}.lock", "w")
-        fcntl.flock(self.lock, fcntl.LOCK_EX)
+        lock = open(self.out.parent / f"{self.top}.lock", "w")
+        try:
+            fcntl.flock(lock, fcntl.LOCK_EX if wait else fcntl.LOCK_EX | fcntl.LOCK_NB)
+        except BlockingIOError:
+            lock.close()
+            return False
+        self.lock = lock
+        return True
+
+    # Reuse or verilate, holding the lock. True when the build can go on,
+    # LOCKED when another runner is building it.
+    def verilate(self):
+        if self.lock is None and not self.take_lock(wait=False):
+            return LOCKED
         stamp = self.out / STAMP
         if stamp.is_file() and self.binary.is_file() \
                 and stamp.read_text() == build_stamp(self.out, self.top, self.settings):
@@ -435,7 +453,8 @@ class Scheduler:
     C++ compiles, and a test holds one. A test becomes ready when its
     testbench is built. Among the ready tasks the
     longest expected one starts first, and a shorter one fills cores that the
-    longest cannot use yet.
+    longest cannot use yet. A build that another runner is making waits on a
+    thread of its own and holds no core until it can go on.
     """
 
     def __init__(self, cores):
@@ -443,12 +462,28 @@ class Scheduler:
         self.free = cores
         self.ready = []
         self.running = 0
+        self.parked = 0
         self.lock = threading.Condition()
 
     def add(self, cost, cores, work, done):
         with self.lock:
             self.ready.append((cost, min(cores, self.cores), work, done))
             self.lock.notify_all()
+
+    # Wait on a thread of its own, holding no core, and then queue the task
+    def park(self, wait, cost, cores, work, done):
+        def waiting():
+            try:
+                wait()
+            finally:
+                with self.lock:
+                    self.parked -= 1
+                    self.ready.append((cost, min(cores, self.cores), work, done))
+                    self.lock.notify_all()
+
+        with self.lock:
+            self.parked += 1
+        threading.Thread(target=waiting, daemon=True).start()
 
     def _finish(self, cores, done, result):
         done(result)
@@ -473,7 +508,7 @@ class Scheduler:
 
     def run(self):
         with self.lock:
-            while self.ready or self.running:
+            while self.ready or self.running or self.parked:
                 self.ready.sort(key=lambda entry: -entry[0])
                 started = True
                 while started:
@@ -628,7 +663,12 @@ def main():
 
     def verilated(build, cost, hold, jobs):
         def done(result):
-            if result is True and not build.reused:
+            if result == LOCKED:
+                with print_lock:
+                    say(f"  {build.name}/{build.top} waits for the build of another runner")
+                scheduler.park(lambda: build.take_lock(wait=True), cost, 1, build.verilate,
+                               verilated(build, cost, hold, jobs))
+            elif result is True and not build.reused:
                 scheduler.add(cost, hold, lambda: build.compile(jobs), build_done(build))
             else:
                 build_done(build)(result)
