@@ -4,6 +4,33 @@
   cay_image_model preload_image;
   event preload_go;
 
+  // Rule entries and trie words in the layout that the writes below take
+  bit preload_rule_load[RuleCount];
+  logic [1:0] preload_rule_valid[RuleCount];
+  cay_rule_fields_t preload_rule_value[RuleCount];
+  cay_rule_fields_t preload_rule_care[RuleCount];
+  cay_label_pair_t [1:0] preload_label_value[RuleCount];
+  cay_label_pair_t [1:0] preload_label_care[RuleCount];
+  logic [TrieWordWidth-1:0] preload_stage_words[2][StageCount][int];
+
+  // Gather the images in one pass, so that each entry and stage only copies its own
+  function automatic void preload_gather();
+    bit epoch = preload_image.epoch;
+    for (int r = 0; r < int'(RuleCount); r++) begin
+      preload_rule_load[r]   = preload_image.was_written(TableRule, r);
+      preload_rule_valid[r]  = {2{preload_image.rule_valid[r][epoch]}};
+      preload_rule_value[r]  = preload_image.rule_value[r];
+      preload_rule_care[r]   = preload_image.rule_care[r];
+      preload_label_value[r] = {2{preload_image.rule_label_value[r][epoch]}};
+      preload_label_care[r]  = {2{preload_image.rule_label_care[r][epoch]}};
+    end
+    for (int d = 0; d < 2; d++) begin
+      logic [TrieWordWidth-1:0] words[int] = preload_image.trie_word[d];
+      for (int s = 0; s < int'(StageCount); s++) preload_stage_words[d][s].delete();
+      foreach (words[index]) preload_stage_words[d][index>>StageAddrWidth][index] = words[index];
+    end
+  endfunction
+
   // Fail a load that a first load never makes, or one that leaves the two
   // epochs of a table apart, because the preload writes both alike
   function automatic void preload_check();
@@ -54,12 +81,10 @@
   `define CAY_TB_PRELOAD_TRIE(trie_path, dir, root_table) \
     for (genvar s = 1; s < StageCount; s++) begin : gen_preload_stage \
       always @(preload_go) begin \
-        automatic logic [TrieWordWidth-1:0] words[int] = preload_image.trie_word[dir]; \
+        automatic logic [TrieWordWidth-1:0] words[int] = preload_stage_words[dir][s]; \
         foreach (words[index]) begin \
-          if ((index >> StageAddrWidth) == s) begin \
-            `CAY_TB_PRELOAD_SRAM(trie_path.gen_stage[s].u_stage.u_sram.u_array, words[index], \
-                                 StageAddrWidth'(index)) \
-          end \
+          `CAY_TB_PRELOAD_SRAM(trie_path.gen_stage[s].u_stage.u_sram.u_array, words[index], \
+                               StageAddrWidth'(index)) \
         end \
       end \
     end \
@@ -92,21 +117,17 @@
       localparam int unsigned RuleIndex = b * BankEntries + e;
 
       always @(preload_go) begin
-        if (preload_image.was_written(TableRule, RuleIndex)) begin
-          automatic bit epoch = preload_image.epoch;
-          u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.valid_q = {
-            2{preload_image.rule_valid[RuleIndex][epoch]}
-          };
+        if (preload_rule_load[RuleIndex]) begin
+          u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.valid_q =
+              preload_rule_valid[RuleIndex];
           u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.value_q =
-              preload_image.rule_value[RuleIndex];
+              preload_rule_value[RuleIndex];
           u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.care_q =
-              preload_image.rule_care[RuleIndex];
-          u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.label_value_q = {
-            2{preload_image.rule_label_value[RuleIndex][epoch]}
-          };
-          u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.label_care_q = {
-            2{preload_image.rule_label_care[RuleIndex][epoch]}
-          };
+              preload_rule_care[RuleIndex];
+          u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.label_value_q =
+              preload_label_value[RuleIndex];
+          u_dut.u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.label_care_q =
+              preload_label_care[RuleIndex];
         end
       end
     end
@@ -286,6 +307,7 @@
     preload_image.flip();
     preload_image.apply_all(behind);
     preload_check();
+    preload_gather();
     note($sformatf("preload: %0d rules, %0d table writes (%0d slots)", set.count(),
                    preload_image.commands - preload_image.reads,
                    count_slots(ahead) + count_slots(behind)));
@@ -299,8 +321,28 @@
     host.flipped();
   endtask
 
+  // Serve every preload from one process. Verilator inlines a task at each
+  // call, and the preload with its read-back and flip is large.
+  cay_rule_set preload_request_set;
+  bit preload_request_ok;
+  event preload_request;
+  event preload_served;
+
+  initial
+    forever begin
+      @(preload_request);
+      preload_set(preload_request_set, preload_request_ok);
+      ->preload_served;
+    end
+
   // First tables of a test, preloaded with +PRELOAD
   task automatic load_initial(cay_rule_set set, output bit ok);
-    if ($test$plusargs("PRELOAD")) preload_set(set, ok);
-    else load_set(set, ok);
+    if ($test$plusargs("PRELOAD")) begin
+      preload_request_set = set;
+      ->preload_request;
+      @(preload_served);
+      ok = preload_request_ok;
+    end else begin
+      load_set(set, ok);
+    end
   endtask
