@@ -77,21 +77,19 @@ VERILATOR_FLAGS = [
 
 # Compile the model at -O1, because -O2 takes far longer on the testbench
 # classes and runs the tests about as fast. Code that runs once (the __Slow
-# files) stays at -O0. So does a file holding a coroutine of more than
-# LONG_FUNCTION lines, in practice the top-level test sequences, which
-# Verilator inlines into one coroutine that gcc takes many minutes to optimize
-# and that spends its time waiting for clocks.
+# files) stays at -O0, and so do two kinds of long function in the fast files:
+# a coroutine of more than LONG_FUNCTION lines, in practice the top-level test
+# sequences that Verilator inlines into one coroutine waiting for clocks, and
+# a function of more than ONCE_FUNCTION lines in which at least ONCE_SHARE of
+# the lines name the preload, which runs once per test. An optimize attribute
+# on the test coroutine made gcc take longer than -O1, so these functions are
+# moved into a __Slow file of their own and the rest of their file stays at
+# -O1.
 DEFAULT_OPT = 1
 LONG_FUNCTION = 20000
-
-# The preload writes every rule entry from a block of its own, about 18 MB of
-# straight-line C++ in functions of their own that run once per test. gcc
-# took 104 s for one 2.9 MB file of them at -O1 and 25 s at -O0, so a file
-# is compiled at -O0 when nearly all its lines sit in functions in which at
-# least ONCE_SHARE of the lines name the preload.
+ONCE_FUNCTION = 1000
 ONCE_PATTERN = "preload"
 ONCE_SHARE = 0.2
-ONCE_FILE_SHARE = 0.95
 
 # Compile through ccache when it is installed. The cache sits in the build
 # folder, because CI runs with an empty HOME, and a mutant copy of the tree is
@@ -235,23 +233,29 @@ def build_command(build_name, top, coverage):
     return command
 
 
+# Name every object as a goal, largest source first, so that make starts the
+# longest compiles first and the last ones to finish are short
 def compile_command(out, top, jobs, opt, env):
     command = ["make", "-C", out, "-f", f"V{top}.mk", "-j", str(jobs), f"OPT_FAST=-O{opt}"]
     if env is not None:
         command.append("OBJCACHE=ccache")
+    sources = [Path(out) / f"{name}.cpp" for name in model_files(Path(out) / f"V{top}_classes.mk")]
+    sources.sort(key=lambda path: -path.stat().st_size)
+    return command + [f"{path.stem}.o" for path in sources] + [f"V{top}"]
 
-    # The precompiled header is built at the other level, so gcc refuses it
-    # for the files compiled at -O0, and they read the plain header instead.
-    # The settings are private, or make would pass them on to the header when
-    # it builds the header for one of these files. The longest of them take
-    # minutes, so they are named first to start first.
-    names = unoptimized_files(out)
-    for name in names:
-        target = f"{name[:-4]}.o"
-        command += ["--eval", f"{target}: override private OPT_FAST = -O0",
-                    "--eval", f"{target}: override private VK_PCH_I_FAST = -include V{top}__pch.h"]
-    names.sort(key=lambda name: -(Path(out) / name).stat().st_size)
-    return command + [f"{name[:-4]}.o" for name in names] + [f"V{top}"]
+
+# List the generated files of the model that make compiles, from the class lists
+def model_files(classes):
+    names = []
+    listing = False
+    for text in classes.read_text().splitlines():
+        if text.startswith(("VM_CLASSES_", "VM_SUPPORT_")):
+            listing = text.endswith("\\")
+            names += text.split("+=", 1)[1].replace("\\", "").split()
+        elif listing:
+            listing = text.endswith("\\")
+            names += text.replace("\\", "").split()
+    return [name for name in names if (classes.parent / f"{name}.cpp").is_file()]
 
 
 @functools.lru_cache(maxsize=None)
@@ -312,7 +316,7 @@ class Build:
         self.log_path = self.out / "build.log"
         self.command = build_command(build_name, top, coverage)
         self.settings = [self.command, [f"OPT_FAST=-O{opt}", f"LONG_FUNCTION={LONG_FUNCTION}",
-                                        f"ONCE={ONCE_PATTERN} {ONCE_SHARE} {ONCE_FILE_SHARE}"]]
+                                        f"ONCE={ONCE_PATTERN} {ONCE_FUNCTION} {ONCE_SHARE}"]]
         self.binary = self.out / f"V{top}"
         self.lock = None
         self.started = 0.0
@@ -363,6 +367,10 @@ class Build:
         self.started = time.time()
         start = time.monotonic()
         code, self.timed_out = run_logged(self.command, self.log_path, BUILD_TIMEOUT)
+        if code == 0 and not self.timed_out:
+            moved = split_rarely_run(self.out, self.top)
+            with open(self.log_path, "a") as log:
+                log.write(f"\nmoved to -O0: {' '.join(moved) or 'nothing'}\n")
         self.verilate_seconds = time.monotonic() - start
         if code != 0 or self.timed_out:
             self.release()
@@ -386,28 +394,58 @@ class Build:
         return ok
 
 
-# List the generated files to compile at -O0: those holding a coroutine
-# longer than LONG_FUNCTION lines, and those of the preload's functions
-def unoptimized_files(out):
-    names = []
-    start = re.compile(r"^\S.*\) \{$")
-    for path in sorted(out.glob("*.cpp")):
+# Move the long functions that run rarely (see LONG_FUNCTION) out of each
+# fast file into a __Slow file beside it, which make compiles at -O0 with the
+# slow precompiled header. Every definition starts in the first column and
+# ends with a closing brace there, and the new file takes the prologue and
+# every declaration of the old one.
+FUNCTION_START = re.compile(r"^\S.*\) \{$")
+
+
+def split_rarely_run(out, top):
+    moved = []
+    for path in sorted(out.glob(f"V{top}*.cpp")):
         if path.name.endswith("__Slow.cpp"):
             continue
-        functions = []
-        with open(path, errors="replace") as source:
-            for text in source:
-                if start.match(text):
-                    functions.append([text.startswith("VlCoroutine "), 0, 0])
-                if functions:
-                    functions[-1][1] += 1
-                    functions[-1][2] += ONCE_PATTERN in text
-        lines = sum(length for _, length, _ in functions)
-        once = sum(length for _, length, hits in functions if hits >= ONCE_SHARE * length)
-        if any(coroutine and length > LONG_FUNCTION for coroutine, length, _ in functions) \
-                or (lines and once >= ONCE_FILE_SHARE * lines):
-            names.append(path.name)
-    return names
+        lines = path.read_text().splitlines(keepends=True)
+        spans = []
+        number = 0
+        while number < len(lines):
+            if FUNCTION_START.match(lines[number]):
+                end = lines.index("}\n", number) + 1
+                spans.append((number, end))
+                number = end
+            else:
+                number += 1
+        chosen = [span for span in spans if rarely_run(lines[span[0]:span[1]])]
+        if not chosen:
+            continue
+
+        # Keep the lines outside the chosen functions, and add those outside
+        # every function to the new file
+        inside = set()
+        for first, end in spans:
+            inside.update(range(first, end))
+        taken = set()
+        for first, end in chosen:
+            taken.update(range(first, end))
+        once = path.with_name(f"{path.stem}__Once__Slow.cpp")
+        once.write_text("".join(text for number, text in enumerate(lines)
+                                if number not in inside or number in taken))
+        path.write_text("".join(text for number, text in enumerate(lines) if number not in taken))
+        moved.append(once.stem)
+    if moved:
+        with open(out / f"V{top}_classes.mk", "a") as classes:
+            classes.write("\n# Long functions that run rarely, moved by dv/run_tests.py\n")
+            classes.writelines(f"VM_CLASSES_SLOW += {name}\n" for name in moved)
+    return moved
+
+
+def rarely_run(body):
+    if body[0].startswith("VlCoroutine ") and len(body) > LONG_FUNCTION:
+        return True
+    return len(body) > ONCE_FUNCTION \
+        and sum(ONCE_PATTERN in text for text in body) >= ONCE_SHARE * len(body)
 
 
 def judge(code, timed_out, log_path, limit):
