@@ -87,6 +87,10 @@ VERILATOR_FLAGS = [
 # -O1.
 DEFAULT_OPT = 1
 LONG_FUNCTION = 20000
+
+# The small build serves one test of a few seconds, so all of its C++ is
+# compiled at -O0, which saves about a quarter of its compile time
+BUILD_OPT = {"small": 0}
 ONCE_FUNCTION = 1000
 ONCE_PATTERN = "preload"
 ONCE_SHARE = 0.2
@@ -582,8 +586,9 @@ def main():
                         help="test list (default: dv/tests/list.txt)")
     parser.add_argument("--rtl-list", type=Path,
                         help="RTL file list for the default and macros builds")
-    parser.add_argument("--opt", type=int, default=DEFAULT_OPT, choices=range(4),
-                        help=f"C++ optimization level (default: {DEFAULT_OPT})")
+    parser.add_argument("--opt", type=int, choices=range(4),
+                        help=f"C++ optimization level (default: {DEFAULT_OPT}, or 0 for the "
+                        f"{' and '.join(BUILD_OPT)} build)")
     parser.add_argument("--no-coverage", action="store_true",
                         help="build the top-level testbench without coverage counters")
     parser.add_argument("--work", type=Path,
@@ -727,7 +732,8 @@ def main():
             jobs = min(2, cores)
             cost = UNIT_BUILD_TIME + longest
         hold = jobs if cores >= 4 else 1
-        build = Build(*pair, args.opt, coverage)
+        opt = BUILD_OPT.get(pair[0], DEFAULT_OPT) if args.opt is None else args.opt
+        build = Build(*pair, opt, coverage)
         scheduler.add(cost, 1, build.verilate, verilated(build, cost, hold, jobs))
     scheduler.run()
 
