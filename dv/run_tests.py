@@ -77,21 +77,23 @@ VERILATOR_FLAGS = [
 
 # Compile the model at -O1, because -O2 takes far longer on the testbench
 # classes and runs the tests about as fast. Code that runs once (the __Slow
-# files) stays at -O0. So does a file holding a coroutine of more than
-# LONG_FUNCTION lines, in practice the top-level test sequences, which
-# Verilator inlines into one coroutine that gcc takes many minutes to optimize
-# and that spends its time waiting for clocks.
+# files) stays at -O0, and so do two kinds of long function in the fast files:
+# a coroutine of more than LONG_FUNCTION lines, in practice the top-level test
+# sequences that Verilator inlines into one coroutine waiting for clocks, and
+# a function of more than ONCE_FUNCTION lines in which at least ONCE_SHARE of
+# the lines name the preload, which runs once per test. An optimize attribute
+# on the test coroutine made gcc take longer than -O1, so these functions are
+# moved into a __Slow file of their own and the rest of their file stays at
+# -O1.
 DEFAULT_OPT = 1
 LONG_FUNCTION = 20000
 
-# The preload writes every rule entry from a block of its own, about 18 MB of
-# straight-line C++ in functions of their own that run once per test. gcc
-# took 104 s for one 2.9 MB file of them at -O1 and 25 s at -O0, so a file
-# is compiled at -O0 when nearly all its lines sit in functions in which at
-# least ONCE_SHARE of the lines name the preload.
+# The small build serves one test of a few seconds, so all of its C++ is
+# compiled at -O0, which saves about a quarter of its compile time
+BUILD_OPT = {"small": 0}
+ONCE_FUNCTION = 1000
 ONCE_PATTERN = "preload"
 ONCE_SHARE = 0.2
-ONCE_FILE_SHARE = 0.95
 
 # Compile through ccache when it is installed. The cache sits in the build
 # folder, because CI runs with an empty HOME, and a mutant copy of the tree is
@@ -185,7 +187,9 @@ def relative(path):
 
 
 def run_logged(command, log_path, timeout, cwd=ROOT, append=False, env=None):
-    # Run in a new process group so that the wall-clock limit can stop every child
+    # Run in a process group of its own, so that the wall-clock limit can stop
+    # every child. A new session would also give the child a scheduler
+    # autogroup of its own, in which the caller's nice value no longer counts.
     with open(log_path, "a" if append else "w") as log:
         log.write("$ " + " ".join(str(c) for c in command) + "\n\n")
         log.flush()
@@ -195,7 +199,7 @@ def run_logged(command, log_path, timeout, cwd=ROOT, append=False, env=None):
             stdout=log,
             stderr=subprocess.STDOUT,
             stdin=subprocess.DEVNULL,
-            start_new_session=True,
+            process_group=0,
             env=env,
         )
         try:
@@ -233,23 +237,29 @@ def build_command(build_name, top, coverage):
     return command
 
 
+# Name every object as a goal, largest source first, so that make starts the
+# longest compiles first and the last ones to finish are short
 def compile_command(out, top, jobs, opt, env):
     command = ["make", "-C", out, "-f", f"V{top}.mk", "-j", str(jobs), f"OPT_FAST=-O{opt}"]
     if env is not None:
         command.append("OBJCACHE=ccache")
+    sources = [Path(out) / f"{name}.cpp" for name in model_files(Path(out) / f"V{top}_classes.mk")]
+    sources.sort(key=lambda path: -path.stat().st_size)
+    return command + [f"{path.stem}.o" for path in sources] + [f"V{top}"]
 
-    # The precompiled header is built at the other level, so gcc refuses it
-    # for the files compiled at -O0, and they read the plain header instead.
-    # The settings are private, or make would pass them on to the header when
-    # it builds the header for one of these files. The longest of them take
-    # minutes, so they are named first to start first.
-    names = unoptimized_files(out)
-    for name in names:
-        target = f"{name[:-4]}.o"
-        command += ["--eval", f"{target}: override private OPT_FAST = -O0",
-                    "--eval", f"{target}: override private VK_PCH_I_FAST = -include V{top}__pch.h"]
-    names.sort(key=lambda name: -(Path(out) / name).stat().st_size)
-    return command + [f"{name[:-4]}.o" for name in names] + [f"V{top}"]
+
+# List the generated files of the model that make compiles, from the class lists
+def model_files(classes):
+    names = []
+    listing = False
+    for text in classes.read_text().splitlines():
+        if text.startswith(("VM_CLASSES_", "VM_SUPPORT_")):
+            listing = text.endswith("\\")
+            names += text.split("+=", 1)[1].replace("\\", "").split()
+        elif listing:
+            listing = text.endswith("\\")
+            names += text.replace("\\", "").split()
+    return [name for name in names if (classes.parent / f"{name}.cpp").is_file()]
 
 
 @functools.lru_cache(maxsize=None)
@@ -289,13 +299,17 @@ def build_stamp(out, top, settings, since=None):
     return "\n".join(lines) + "\n"
 
 
+LOCKED = "locked"
+
+
 class Build:
     """One testbench, Verilator and then the C++ compile.
 
     A lock file beside the build folder is held from the start of Verilator
     to the end of the compile, so that two runners in one tree (make test and
     the mutant reference) never build the same testbench at once. The second
-    one waits and then reuses the build when its stamp still matches.
+    one waits without holding a core and then reuses the build when its stamp
+    still matches.
     """
 
     def __init__(self, build_name, top, opt, coverage):
@@ -306,7 +320,7 @@ class Build:
         self.log_path = self.out / "build.log"
         self.command = build_command(build_name, top, coverage)
         self.settings = [self.command, [f"OPT_FAST=-O{opt}", f"LONG_FUNCTION={LONG_FUNCTION}",
-                                        f"ONCE={ONCE_PATTERN} {ONCE_SHARE} {ONCE_FILE_SHARE}"]]
+                                        f"ONCE={ONCE_PATTERN} {ONCE_FUNCTION} {ONCE_SHARE}"]]
         self.binary = self.out / f"V{top}"
         self.lock = None
         self.started = 0.0
@@ -320,11 +334,23 @@ class Build:
             self.lock.close()
             self.lock = None
 
-    # Take the lock, then reuse or verilate. True when the build can go on.
-    def verilate(self):
+    # Take the lock, or with wait=False report whether another runner holds it
+    def take_lock(self, wait):
         self.out.mkdir(parents=True, exist_ok=True)
-        self.lock = open(self.out.parent / f"{self.top}.lock", "w")
-        fcntl.flock(self.lock, fcntl.LOCK_EX)
+        lock = open(self.out.parent / f"{self.top}.lock", "w")
+        try:
+            fcntl.flock(lock, fcntl.LOCK_EX if wait else fcntl.LOCK_EX | fcntl.LOCK_NB)
+        except BlockingIOError:
+            lock.close()
+            return False
+        self.lock = lock
+        return True
+
+    # Reuse or verilate, holding the lock. True when the build can go on,
+    # LOCKED when another runner is building it.
+    def verilate(self):
+        if self.lock is None and not self.take_lock(wait=False):
+            return LOCKED
         stamp = self.out / STAMP
         if stamp.is_file() and self.binary.is_file() \
                 and stamp.read_text() == build_stamp(self.out, self.top, self.settings):
@@ -345,6 +371,10 @@ class Build:
         self.started = time.time()
         start = time.monotonic()
         code, self.timed_out = run_logged(self.command, self.log_path, BUILD_TIMEOUT)
+        if code == 0 and not self.timed_out:
+            moved = split_rarely_run(self.out, self.top)
+            with open(self.log_path, "a") as log:
+                log.write(f"\nmoved to -O0: {' '.join(moved) or 'nothing'}\n")
         self.verilate_seconds = time.monotonic() - start
         if code != 0 or self.timed_out:
             self.release()
@@ -368,28 +398,58 @@ class Build:
         return ok
 
 
-# List the generated files to compile at -O0: those holding a coroutine
-# longer than LONG_FUNCTION lines, and those of the preload's functions
-def unoptimized_files(out):
-    names = []
-    start = re.compile(r"^\S.*\) \{$")
-    for path in sorted(out.glob("*.cpp")):
+# Move the long functions that run rarely (see LONG_FUNCTION) out of each
+# fast file into a __Slow file beside it, which make compiles at -O0 with the
+# slow precompiled header. Every definition starts in the first column and
+# ends with a closing brace there, and the new file takes the prologue and
+# every declaration of the old one.
+FUNCTION_START = re.compile(r"^\S.*\) \{$")
+
+
+def split_rarely_run(out, top):
+    moved = []
+    for path in sorted(out.glob(f"V{top}*.cpp")):
         if path.name.endswith("__Slow.cpp"):
             continue
-        functions = []
-        with open(path, errors="replace") as source:
-            for text in source:
-                if start.match(text):
-                    functions.append([text.startswith("VlCoroutine "), 0, 0])
-                if functions:
-                    functions[-1][1] += 1
-                    functions[-1][2] += ONCE_PATTERN in text
-        lines = sum(length for _, length, _ in functions)
-        once = sum(length for _, length, hits in functions if hits >= ONCE_SHARE * length)
-        if any(coroutine and length > LONG_FUNCTION for coroutine, length, _ in functions) \
-                or (lines and once >= ONCE_FILE_SHARE * lines):
-            names.append(path.name)
-    return names
+        lines = path.read_text().splitlines(keepends=True)
+        spans = []
+        number = 0
+        while number < len(lines):
+            if FUNCTION_START.match(lines[number]):
+                end = lines.index("}\n", number) + 1
+                spans.append((number, end))
+                number = end
+            else:
+                number += 1
+        chosen = [span for span in spans if rarely_run(lines[span[0]:span[1]])]
+        if not chosen:
+            continue
+
+        # Keep the lines outside the chosen functions, and add those outside
+        # every function to the new file
+        inside = set()
+        for first, end in spans:
+            inside.update(range(first, end))
+        taken = set()
+        for first, end in chosen:
+            taken.update(range(first, end))
+        once = path.with_name(f"{path.stem}__Once__Slow.cpp")
+        once.write_text("".join(text for number, text in enumerate(lines)
+                                if number not in inside or number in taken))
+        path.write_text("".join(text for number, text in enumerate(lines) if number not in taken))
+        moved.append(once.stem)
+    if moved:
+        with open(out / f"V{top}_classes.mk", "a") as classes:
+            classes.write("\n# Long functions that run rarely, moved by dv/run_tests.py\n")
+            classes.writelines(f"VM_CLASSES_SLOW += {name}\n" for name in moved)
+    return moved
+
+
+def rarely_run(body):
+    if body[0].startswith("VlCoroutine ") and len(body) > LONG_FUNCTION:
+        return True
+    return len(body) > ONCE_FUNCTION \
+        and sum(ONCE_PATTERN in text for text in body) >= ONCE_SHARE * len(body)
 
 
 def judge(code, timed_out, log_path, limit):
@@ -435,7 +495,8 @@ class Scheduler:
     C++ compiles, and a test holds one. A test becomes ready when its
     testbench is built. Among the ready tasks the
     longest expected one starts first, and a shorter one fills cores that the
-    longest cannot use yet.
+    longest cannot use yet. A build that another runner is making waits on a
+    thread of its own and holds no core until it can go on.
     """
 
     def __init__(self, cores):
@@ -443,12 +504,28 @@ class Scheduler:
         self.free = cores
         self.ready = []
         self.running = 0
+        self.parked = 0
         self.lock = threading.Condition()
 
     def add(self, cost, cores, work, done):
         with self.lock:
             self.ready.append((cost, min(cores, self.cores), work, done))
             self.lock.notify_all()
+
+    # Wait on a thread of its own, holding no core, and then queue the task
+    def park(self, wait, cost, cores, work, done):
+        def waiting():
+            try:
+                wait()
+            finally:
+                with self.lock:
+                    self.parked -= 1
+                    self.ready.append((cost, min(cores, self.cores), work, done))
+                    self.lock.notify_all()
+
+        with self.lock:
+            self.parked += 1
+        threading.Thread(target=waiting, daemon=True).start()
 
     def _finish(self, cores, done, result):
         done(result)
@@ -473,7 +550,7 @@ class Scheduler:
 
     def run(self):
         with self.lock:
-            while self.ready or self.running:
+            while self.ready or self.running or self.parked:
                 self.ready.sort(key=lambda entry: -entry[0])
                 started = True
                 while started:
@@ -509,8 +586,9 @@ def main():
                         help="test list (default: dv/tests/list.txt)")
     parser.add_argument("--rtl-list", type=Path,
                         help="RTL file list for the default and macros builds")
-    parser.add_argument("--opt", type=int, default=DEFAULT_OPT, choices=range(4),
-                        help=f"C++ optimization level (default: {DEFAULT_OPT})")
+    parser.add_argument("--opt", type=int, choices=range(4),
+                        help=f"C++ optimization level (default: {DEFAULT_OPT}, or 0 for the "
+                        f"{' and '.join(BUILD_OPT)} build)")
     parser.add_argument("--no-coverage", action="store_true",
                         help="build the top-level testbench without coverage counters")
     parser.add_argument("--work", type=Path,
@@ -628,7 +706,12 @@ def main():
 
     def verilated(build, cost, hold, jobs):
         def done(result):
-            if result is True and not build.reused:
+            if result == LOCKED:
+                with print_lock:
+                    say(f"  {build.name}/{build.top} waits for the build of another runner")
+                scheduler.park(lambda: build.take_lock(wait=True), cost, 1, build.verilate,
+                               verilated(build, cost, hold, jobs))
+            elif result is True and not build.reused:
                 scheduler.add(cost, hold, lambda: build.compile(jobs), build_done(build))
             else:
                 build_done(build)(result)
@@ -649,7 +732,8 @@ def main():
             jobs = min(2, cores)
             cost = UNIT_BUILD_TIME + longest
         hold = jobs if cores >= 4 else 1
-        build = Build(*pair, args.opt, coverage)
+        opt = BUILD_OPT.get(pair[0], DEFAULT_OPT) if args.opt is None else args.opt
+        build = Build(*pair, opt, coverage)
         scheduler.add(cost, 1, build.verilate, verilated(build, cost, hold, jobs))
     scheduler.run()
 
