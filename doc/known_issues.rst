@@ -57,6 +57,9 @@ Targets and checks
    * - Gate-level checks (``make gate-test``, ``make gate-reset``)
      - Passed on the ``small`` build only (one bank of 16 rules, 64 trie
        words per stage, 256 results, no source trie, ranges or counters).
+       ``make gate-reset`` passed on the current RTL. ``make gate-test`` has
+       not been run since the register window's AXI channels were
+       registered, and its last pass was on the RTL before that change.
        No netlist with the source trie, the ranges, the counters or the full
        sizes has been simulated. ``make gate-test`` runs one test,
        ``small_classify``, on a netlist in which every cell is replaced by

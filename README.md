@@ -189,15 +189,15 @@ at a time beside tests and synthesis:
 | `cay_trie_result` | 2,048 of 16,384 entries, 236 pins | not run since the port change; before it (1,240 pins, 126 x 192 um die) stopped in the fourth detailed routing pass with 9 violations after the third, setup +729.5 ps and hold +37.6 ps (BC) after clock tree synthesis | `make pnr-cay_trie_result` |
 | `cay_resolve` | full size, 2,323 pins, 18 macros | never run | `make pnr-cay_resolve` |
 
-Gate level, on the netlist of the current RTL's `small` build (one bank of 16
-rules, 64 trie words per stage, 256 results, no source trie, ranges or
-counters). The method is in the gate-level section of `doc/verification.rst`:
+Gate level, on the netlist of the `small` build (one bank of 16 rules, 64 trie
+words per stage, 256 results, no source trie, ranges or counters). The method
+is in the gate-level section of `doc/verification.rst`:
 
 | Check | Result | Measured by |
 |-------|--------|-------------|
-| Synthesis | 348,049 cells and 64 x 256 trie macros, 18 minutes on a shared machine | `make gate-reset` |
-| Reset from X in Icarus with the ASAP7 cell models | passed: every control output known in reset and in the 400 cycles after it | `make gate-reset` |
-| `small_classify` under Verilator, each cell replaced by its Liberty function | passed: 3,181 results with no mismatch in 79 s, after a 26-minute build (Verilator 586 s, C++ 981 s) on a shared machine | `make gate-test` |
+| Synthesis, current RTL | 348,551 cells and 64 x 256 trie macros, 13 minutes on a shared machine | `make gate-reset` |
+| Reset from X in Icarus with the ASAP7 cell models, current RTL | passed: every control output known in reset and in the 400 cycles after it, `key_ready_o` rising 2 cycles after reset | `make gate-reset` |
+| `small_classify` under Verilator, each cell replaced by its Liberty function | not run on the registered AXI window; passed on the RTL before it (3,181 results with no mismatch in 79 s, after a 26-minute build on a shared machine) | `make gate-test` |
 
 Release 1.0 is not claimed.
 
