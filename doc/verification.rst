@@ -1309,11 +1309,11 @@ The table gives the last run of each unit. Slacks are in ps (setup and hold
 at WC / BC), from the routed design where a run finished and otherwise after
 clock tree synthesis from ``cay_cts_corners.rpt``. Cells are counted after
 detailed placement. Run times are wall times on a shared machine. The rule
-bank and the trie stage were run on the current RTL with 8 threads
-(``PNR_CORES=8``), the second started while the first was in detailed routing,
-beside the tests and full-size synthesis. Every other row was run on the RTL
-before the port change with one thread, so it no longer counts for that unit
-and must be run again.
+bank, the trie stage, the port range encoder, the key front end and the update
+engine were run on the current RTL with 8 threads (``PNR_CORES=8``), beside
+the tests and full-size synthesis. Every other row was run on older RTL (the
+trie root and trie result before the port change, with one thread), so it no
+longer counts for that unit and must be run again.
 
 .. list-table:: Layout results
    :header-rows: 1
@@ -1327,21 +1327,32 @@ and must be run again.
      - Detailed routing
      - Time, memory
    * - ``cay_key_frontend``
-     - full, 160 x 160 um
-     - 29,018
-     - 709.3 / 1,142.7
-     - 1.4 / 3.8
+     - full, 92 x 92 um (51 %)
+     - 30,090
+     - 625.0 / 642.9 (routed)
+     - 27.2 / 18.3 (routed)
      - 0
-     - stopped at the start of the first pass
-     - 122 min
+     - 0 violations after four passes (7,270 after the first), 29,033 nets
+       routed, passed
+     - 72 min with 8 threads, 10.1 GB
    * - ``cay_update_engine``
-     - full, 180 x 180 um
-     - 19,009
-     - 804.1 / 1,156.9
-     - 27.7 / 0.0
+     - full, 68 x 68 um (22 %, set by 1,125 pins)
+     - 8,481
+     - 853.5 / 1,125.2 (routed)
+     - 50.1 / 46.9 (routed)
      - 0
-     - killed for memory at 10 % of the first pass, no violations
-     - 95 min, 8.9 GB
+     - 0 violations after three passes (1,024 after the first), 7,745 nets
+       routed, passed
+     - 25 min with 8 threads, 5.0 GB
+   * - ``cay_port_range``
+     - full, 55 x 55 um (48 %)
+     - 11,596
+     - 611.2 / 635.8 (routed)
+     - 39.2 / 30.3 (routed)
+     - 0
+     - 0 violations after four passes (2,654 after the first), 11,033 nets
+       routed, passed
+     - 34 min with 8 threads, 5.2 GB
    * - ``cay_reg_window``
      - full, 71 x 71 um (45 %)
      - 17,373
