@@ -30,16 +30,15 @@ Targets and checks
        columns. The margin must be checked again on a routed full-size
        stage.
    * - Layout (``make pnr``)
-     - Missed. On the current RTL the rule bank (8 entries) and the trie
-       stage (64 words) pass. The port change altered the RTL of every
-       other unit, so the earlier passes of the register window and the port
-       range encoder no longer count, and the key front end, update engine,
-       trie root, trie result table and resolve have not been laid out since.
-       Before the change, the front end, the trie root and the trie result
-       table were stopped unfinished and the update engine was killed for
-       memory, each with no global routing overflow and no negative slack
-       after clock tree synthesis. The resolve has never been laid out.
-       Figures are in the layout section of ``verification.rst``.
+     - Missed. On the current RTL five units pass: the rule bank (8
+       entries), the trie stage (64 words), the port range encoder, the key
+       front end and the update engine. The register window with its
+       registered AXI channels has not finished a layout. The trie root and
+       the trie result table have not been laid out since the port change,
+       when they were stopped unfinished with no global routing overflow and
+       no negative slack after clock tree synthesis, and the resolve has never
+       been laid out. Figures are in the layout section of
+       ``verification.rst``.
    * - Trie stage at 256 words
      - Missed after three attempts on the RTL before the port change
        (``make pnr-cay_trie_stage`` with ``Words 256``). The last, on a 230 x
