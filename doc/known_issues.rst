@@ -30,10 +30,10 @@ Targets and checks
        columns. The margin must be checked again on a routed full-size
        stage.
    * - Layout (``make pnr``)
-     - Missed. On the current RTL five units pass: the rule bank (8
+     - Missed. On the current RTL six units pass: the rule bank (8
        entries), the trie stage (64 words), the port range encoder, the key
-       front end and the update engine. The register window with its
-       registered AXI channels has not finished a layout. The trie root and
+       front end, the update engine and the register window with its
+       registered AXI channels. The trie root and
        the trie result table have not been laid out since the port change,
        when they were stopped unfinished with no global routing overflow and
        no negative slack after clock tree synthesis, and the resolve has never

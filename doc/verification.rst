@@ -1309,8 +1309,8 @@ The table gives the last run of each unit. Slacks are in ps (setup and hold
 at WC / BC), from the routed design where a run finished and otherwise after
 clock tree synthesis from ``cay_cts_corners.rpt``. Cells are counted after
 detailed placement. Run times are wall times on a shared machine. The rule
-bank, the trie stage, the port range encoder, the key front end and the update
-engine were run on the current RTL with 8 threads (``PNR_CORES=8``), beside
+bank, the trie stage, the port range encoder, the key front end, the update
+engine and the register window were run on the current RTL with 8 threads (``PNR_CORES=8``), beside
 the tests and full-size synthesis. Every other row was run on older RTL (the
 trie root and trie result before the port change, with one thread), so it no
 longer counts for that unit and must be run again.
@@ -1354,13 +1354,14 @@ longer counts for that unit and must be run again.
        routed, passed
      - 34 min with 8 threads, 5.2 GB
    * - ``cay_reg_window``
-     - full, 71 x 71 um (45 %)
-     - 17,373
-     - 651.8 / 1,118.7 (routed)
-     - 36.9 / 37.4 (routed)
+     - full, registered AXI channels, 81 x 81 um (48 %)
+     - 22,610
+     - 983.4 / 1,438.2 (routed)
+     - 52.2 / 34.3 (routed)
      - 0
-     - 0 violations, 17,619 nets routed, passed
-     - 98 min, 5.2 GB
+     - 0 violations after four passes (5,607 after the first), 22,504 nets
+       routed, passed
+     - 72 min with 8 threads, 8.3 GB
    * - ``cay_trie_root``
      - full, 140 x 140 um
      - 39,436

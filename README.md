@@ -173,15 +173,15 @@ row select differs. A rule bank is laid out with 8 of its 128 entries, which
 are all alike. Each unit's ports carry only what it uses, and each die is
 sized for its cells at about 40 % to 50 % utilization unless its pins need
 more edge (layout section of `doc/verification.rst`). On the current RTL
-five units pass: the rule bank, the trie stage, the port range encoder, the
-key front end and the update engine. Those runs had 8 threads each, one run
-at a time beside tests and synthesis:
+six units pass: the rule bank, the trie stage, the port range encoder, the
+key front end, the update engine and the register window. Those runs had 8
+threads each, one run at a time beside tests and synthesis:
 
 | Unit | Size | Result | Measured by |
 |------|------|--------|-------------|
 | `cay_tcam_bank` | 8 of 128 entries, 553 pins, 74 um square die, 15,730 cells, 2,461 um2 at 48 % | passed: 15,125 nets routed, none unrouted, no overflow, 0 DRC; setup +568.2 ps (WC), +598.9 ps (BC); hold +40.5 ps (WC), +41.2 ps (BC); recovery +1,626.5 ps and removal +38.5 ps (WC); 133 minutes with 8 threads on a machine shared with tests, synthesis and a second layout, 7.3 GB | `make pnr-cay_tcam_bank PNR_CORES=8` |
 | `cay_trie_stage` | 64 words, 2,601 pins, 4 macros, 144 um square die, 17,201 cells, 7,871 um2 at 39 % | passed: 16,371 nets routed, none unrouted, no overflow, 0 DRC; setup +313.2 ps (WC), +1,135.3 ps (BC); hold +34.8 ps (WC), +23.8 ps (BC); recovery +1,597.9 ps and removal +69.2 ps (WC); 88 minutes with 8 threads on a shared machine, 10.3 GB | `make pnr-cay_trie_stage PNR_CORES=8` |
-| `cay_reg_window` | full size, with the registered AXI channels | not finished on the current RTL; passed before the port change (17,373 cells, 0 DRC, setup +651.8 ps WC, hold +36.9 ps WC, 98 minutes, 5.2 GB) | `make pnr-cay_reg_window` |
+| `cay_reg_window` | full size with the registered AXI channels, 1,213 pins, 22,610 cells, 3,033 um2 at 48 % | passed: 22,504 nets routed, none unrouted, no overflow, 0 DRC; setup +983.4 ps (WC), +1,438.2 ps (BC); hold +52.2 ps (WC), +34.3 ps (BC); recovery +1,186.4 ps and removal +33.3 ps (WC); 72 minutes, 8.3 GB | `make pnr-cay_reg_window PNR_CORES=8` |
 | `cay_port_range` | full size, 147 pins, 11,596 cells, 1,350 um2 at 48 % | passed: 11,033 nets routed, none unrouted, no overflow, 0 DRC; setup +611.2 ps (WC), +635.8 ps (BC); hold +39.2 ps (WC), +30.3 ps (BC); recovery +1,194.7 ps and removal +47.5 ps (WC); 34 minutes, 5.2 GB | `make pnr-cay_port_range PNR_CORES=8` |
 | `cay_key_frontend` | full size, 875 pins, 30,090 cells, 4,127 um2 at 51 % | passed: 29,033 nets routed, none unrouted, no overflow, 0 DRC; setup +625.0 ps (WC), +642.9 ps (BC); hold +27.2 ps (WC), +18.3 ps (BC); recovery +1,069.9 ps and removal +21.4 ps (WC); 72 minutes, 10.1 GB | `make pnr-cay_key_frontend PNR_CORES=8` |
 | `cay_update_engine` | full size, 1,125 pins, 68 um die (set by the pins), 8,481 cells, 956 um2 at 22 % | passed: 7,745 nets routed, none unrouted, no overflow, 0 DRC; setup +853.5 ps (WC), +1,125.2 ps (BC); hold +50.1 ps (WC), +46.9 ps (BC); recovery +1,241.9 ps and removal +39.4 ps (WC); 25 minutes, 5.0 GB | `make pnr-cay_update_engine PNR_CORES=8` |
