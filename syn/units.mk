@@ -98,6 +98,10 @@ ifeq ($(DESIGN_NAME),cay_trie_result)
   # are placed in columns like those of the trie stage, and their 166.6 um
   # height with the margins sets the die height.
   export VERILOG_TOP_PARAMS ?= Results 2048
+  # The slot data inputs reach the macro write data pins through wires alone.
+  # Hold repair at global routing met them with no margin, and the routed
+  # wires then left them 29 ps short at WC, so hold is repaired with a margin.
+  export HOLD_SLACK_MARGIN = 50
   export CORE_UTILIZATION =
   export DIE_AREA = 0 0 92 192
   export CORE_AREA = 1 1 91 191
