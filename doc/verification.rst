@@ -644,15 +644,25 @@ Each build is converted by Verilator and compiled as two steps. A stamp of the
 commands, the tool versions and every file that Verilator read marks a
 finished build, and a lock beside the build folder keeps two runners from
 building one testbench at once. A runner that finds a current stamp reuses
-the build, and one that finds the lock held waits for it. ``make mutants``
+the build, and one that finds the lock held waits for it without holding one
+of its job slots, so that a waiting test never keeps a core from a build.
+Every child stays in the runner's session, so that the ``nice`` value of the
+lower-priority steps still counts against ``make test``. ``make mutants``
 runs its unmutated reference tests on the builds of ``make test`` in this way,
 so every testbench is built once per ``.ci/run``. On fewer than four cores the
 mutants start only when ``make test`` has written that its builds are done.
 The top-level testbench is converted without Verilator's gate optimization
-(``-fno-gate``), which took 290 s of the 420 s of its conversion, and the files
-that hold the preload's straight-line writes are compiled at ``-O0``. The
-preload takes its table images from the testbench's image model of the
-register writes, not from a second decoder of the write stream.
+(``-fno-gate``), which took 290 s of the 420 s of its conversion. Code that
+runs once is compiled at ``-O0``: the ``__Slow`` files, every coroutine of more
+than 20,000 lines (the inlined test sequences) and every function of more than
+1,000 lines of which at least a fifth names the preload. Such functions are
+moved into a ``__Slow`` file of their own, so the rest of their file keeps
+``-O1``. The files are compiled largest first, and the ``small`` build, which
+serves one short test, is compiled at ``-O0`` whole. The preload takes its
+table images from the testbench's image model of the register writes, gathers
+the rule and trie images in one pass, and serves every preloaded test from one
+process. Coverage counters are placed in the RTL only, because the coverage
+report reads no testbench line.
 
 Every Verilator build compiles through ccache when it is installed. The cache
 is kept in ``build/ccache`` with a limit of 2 GB, because CI runs with an
