@@ -30,13 +30,12 @@ Targets and checks
        columns. The margin must be checked again on a routed full-size
        stage.
    * - Layout (``make pnr``)
-     - Missed. On the current RTL six units pass: the rule bank (8
+     - Missed. On the current RTL seven units pass: the rule bank (8
        entries), the trie stage (64 words), the port range encoder, the key
-       front end, the update engine and the register window with its
-       registered AXI channels. The trie root and
-       the trie result table have not been laid out since the port change,
-       when they were stopped unfinished with no global routing overflow and
-       no negative slack after clock tree synthesis, and the resolve has never
+       front end, the update engine, the register window with its registered
+       AXI channels and the trie result table (2,048 entries, at the second
+       attempt, with hold repaired at a 50 ps margin). The trie root has not
+       finished a layout since the port change, and the resolve has never
        been laid out. Figures are in the layout section of
        ``verification.rst``.
    * - Trie stage at 256 words

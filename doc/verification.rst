@@ -1320,7 +1320,8 @@ at WC / BC), from the routed design where a run finished and otherwise after
 clock tree synthesis from ``cay_cts_corners.rpt``. Cells are counted after
 detailed placement. Run times are wall times on a shared machine. The rule
 bank, the trie stage, the port range encoder, the key front end, the update
-engine and the register window were run on the current RTL with 8 threads (``PNR_CORES=8``), beside
+engine, the register window and the trie result table were run on the
+current RTL with 6 or 8 threads (``PNR_CORES=8``), beside
 the tests and full-size synthesis. Every other row was run on older RTL (the
 trie root and trie result before the port change, with one thread), so it no
 longer counts for that unit and must be run again.
@@ -1381,13 +1382,17 @@ longer counts for that unit and must be run again.
      - not reached, stopped in global routing
      - 43 min
    * - ``cay_trie_result``
-     - 2,048 entries, 126 x 192 um
-     - 794 and 2 macros
-     - 729.5 / 1,202.7
-     - 40.0 / 37.6
+     - 2,048 entries, 92 x 192 um (41 % with the macros)
+     - 5,088 and 2 macros
+     - 882.6 / 1,330.8 (routed)
+     - 37.2 / 23.9 (routed)
      - 0
-     - stopped in the fourth pass, 9 violations after the third
-     - 82 min, 4.3 GB
+     - 0 violations, 1,233 nets routed, passed at the second attempt with
+       ``HOLD_SLACK_MARGIN`` 50 ps. The first attempt routed cleanly but
+       missed hold by 28.9 ps (WC) and 8.0 ps (BC) from ``slot_data_i`` to
+       the macro write data pins, which hold repair at global routing had
+       met with no margin
+     - 17 min with 6 threads beside another layout, 3.8 GB
    * - ``cay_trie_stage``
      - 64 words, 144 x 144 um (39 % with the macros)
      - 17,201 and 4 macros

@@ -173,9 +173,9 @@ row select differs. A rule bank is laid out with 8 of its 128 entries, which
 are all alike. Each unit's ports carry only what it uses, and each die is
 sized for its cells at about 40 % to 50 % utilization unless its pins need
 more edge (layout section of `doc/verification.rst`). On the current RTL
-six units pass: the rule bank, the trie stage, the port range encoder, the
-key front end, the update engine and the register window. Those runs had 8
-threads each, one run at a time beside tests and synthesis:
+seven units pass: the rule bank, the trie stage, the port range encoder, the
+key front end, the update engine, the register window and the trie result
+table. Those runs had 6 or 8 threads, beside tests and synthesis:
 
 | Unit | Size | Result | Measured by |
 |------|------|--------|-------------|
@@ -186,7 +186,7 @@ threads each, one run at a time beside tests and synthesis:
 | `cay_key_frontend` | full size, 875 pins, 30,090 cells, 4,127 um2 at 51 % | passed: 29,033 nets routed, none unrouted, no overflow, 0 DRC; setup +625.0 ps (WC), +642.9 ps (BC); hold +27.2 ps (WC), +18.3 ps (BC); recovery +1,069.9 ps and removal +21.4 ps (WC); 72 minutes, 10.1 GB | `make pnr-cay_key_frontend PNR_CORES=8` |
 | `cay_update_engine` | full size, 1,125 pins, 68 um die (set by the pins), 8,481 cells, 956 um2 at 22 % | passed: 7,745 nets routed, none unrouted, no overflow, 0 DRC; setup +853.5 ps (WC), +1,125.2 ps (BC); hold +50.1 ps (WC), +46.9 ps (BC); recovery +1,241.9 ps and removal +39.4 ps (WC); 25 minutes, 5.0 GB | `make pnr-cay_update_engine PNR_CORES=8` |
 | `cay_trie_root` | full size, 2,504 pins | not run since the port change; before it stopped in global routing after 43 minutes, setup +495.5 ps and hold +10.8 ps (BC) after clock tree synthesis | `make pnr-cay_trie_root` |
-| `cay_trie_result` | 2,048 of 16,384 entries, 236 pins | not run since the port change; before it (1,240 pins, 126 x 192 um die) stopped in the fourth detailed routing pass with 9 violations after the third, setup +729.5 ps and hold +37.6 ps (BC) after clock tree synthesis | `make pnr-cay_trie_result` |
+| `cay_trie_result` | 2,048 of 16,384 entries, 236 pins, 2 macros, 92 x 192 um die, 5,088 cells, 6,997 um2 at 41 % | passed at the second attempt, with hold repaired at a 50 ps margin: 1,233 nets routed, none unrouted, no overflow, 0 DRC; setup +882.6 ps (WC), +1,330.8 ps (BC); hold +37.2 ps (WC), +23.9 ps (BC); recovery +1,619.0 ps and removal +75.9 ps (WC); 17 minutes with 6 threads beside another layout, 3.8 GB. The first attempt, with no margin, missed hold by 28.9 ps (WC) and 8.0 ps (BC) from the slot data inputs to the macro write data pins | `make pnr-cay_trie_result PNR_CORES=6` |
 | `cay_resolve` | full size, 2,323 pins, 18 macros | never run | `make pnr-cay_resolve` |
 
 Gate level, on the netlist of the `small` build (one bank of 16 rules, 64 trie
