@@ -1322,9 +1322,8 @@ detailed placement. Run times are wall times on a shared machine. The rule
 bank, the trie stage, the port range encoder, the key front end, the update
 engine, the register window and the trie result table were run on the
 current RTL with 6 or 8 threads (``PNR_CORES=8``), beside
-the tests and full-size synthesis. Every other row was run on older RTL (the
-trie root and trie result before the port change, with one thread), so it no
-longer counts for that unit and must be run again.
+the tests and full-size synthesis. The trie root row was run before the port change with one thread, so it no
+longer counts and must be run again.
 
 .. list-table:: Layout results
    :header-rows: 1
