@@ -34,9 +34,11 @@ Targets and checks
        entries), the trie stage (64 words), the port range encoder, the key
        front end, the update engine, the register window with its registered
        AXI channels and the trie result table (2,048 entries, at the second
-       attempt, with hold repaired at a 50 ps margin). The trie root has not
-       finished a layout since the port change, and the resolve has never
-       been laid out. Figures are in the layout section of
+       attempt, with hold repaired at a 50 ps margin). The trie root, run once
+       on the current RTL beside a CI run, was stopped in its first detailed
+       routing pass at 14.4 GB with 5,467 violations at 80 %, with no global
+       routing overflow and no negative slack after clock tree synthesis. The
+       resolve has never been laid out. Figures are in the layout section of
        ``verification.rst``.
    * - Trie stage at 256 words
      - Missed after three attempts on the RTL before the port change
@@ -101,20 +103,23 @@ Targets and checks
        connection at the top and a new proof of both units' reset
        properties.
    * - CI run time on eight cores (``.ci/run``)
-     - Met, just over the half hour. ``.ci/run`` on a clean clone with an
-       empty HOME passed every step in 2,126 s on 8 cores (``make test``
-       1,988 s, ``make mutants`` 534 s), with a gate-level testbench build
-       beside it for its first half.
+     - Not measured on the current tree. The last eight-core ``.ci/run``,
+       before the registered AXI channels and their 22 tests, passed every
+       step in 2,126 s (``make test`` 1,988 s, ``make mutants`` 534 s). On
+       the current tree ``make test`` passed 89 of 89 tests in 2,025 s with
+       three jobs on six shared cores, ``make coverage`` passed after it, and
+       the window mutants M11 and M31 were killed.
    * - CI on two cores (``.ci/run``)
-     - Not measured since the change. The last two-core run, before the
-       shared builds, passed every step in 5,645 s, within the two-hour limit
-       but over the 90 minutes aimed at. Each testbench is now built once per
-       run, the mutant step reuses the builds of ``make test`` and waits for
-       them below four cores, and the top-level conversion skips Verilator's
-       gate optimization, but the whole run has not been repeated on two
-       cores. The three top-level testbench builds (default, smallest,
-       small) took 954 s, 874 s and 535 s of Verilator and C++ in the
-       eight-core run and are still what sets the length.
+     - Missed. A ``.ci/run`` of the current tree on two cores, beside
+       layouts on the other six, was stopped after 96 minutes
+       in ``make test`` with 19 of 89 tests passed and none
+       failed, so it was over the 90 minutes aimed at and its full length is
+       not known. The last complete two-core run, before the shared builds,
+       passed in 5,645 s. The three top-level testbench builds now take 19
+       minutes instead of 59, but the preloaded change tests ran three to
+       four times longer than in that run while the window-loaded
+       ``acl_capacity_clustered`` did not. The cause is not known (see the
+       CI section of ``verification.rst``).
    * - Mutant builds that change the model's members
      - A fault that ties a signal to a constant, such as M14 (counter valid)
        or M22 (a trie fault flag), lets Verilator remove logic and changes the

@@ -830,6 +830,44 @@ repeated.
 Run on two cores
 ~~~~~~~~~~~~~~~~
 
+The tree with the registered AXI channels, 89 tests and the build changes
+above was run with ``.ci/run`` on a clean clone with an empty HOME, pinned to
+two cores (``taskset -c 0,1``). Every other process of the machine was pinned
+to the other six cores, which ran layouts and, for the first hour, a second
+``make test``. The run did not finish within the time that could be given to
+it and was stopped after 96 minutes, in ``make test`` with
+19 of 89 tests passed and none failed. ``make lint`` had passed
+in 1,375 s and ``make elab`` was still running at ``nice`` 10. The two-core aim
+of 90 minutes is therefore missed.
+
+.. list-table:: ``.ci/run`` on two cores, stopped in ``make test``
+   :header-rows: 1
+
+   * - Step or part
+     - Time
+   * - ``make lint`` (four builds, ``nice`` 10)
+     - 1,375 s
+   * - ``cay_acl_tb`` builds in ``make test`` (smallest, default, small)
+     - 969 s, 1,085 s and 373 s (Verilator and C++), about 19 minutes in all
+   * - Longest tests in ``make test``
+     - ``acl_churn_hosts_in_32`` 1,093 s, ``acl_churn_two_hosts_min`` 853 s,
+       ``acl_reencode_min`` 734 s, ``acl_capacity_clustered`` 733 s
+   * - First test result
+     - 22 minutes after the start
+
+The builds now take 19 minutes instead of 59, but the preloaded change tests
+ran three to four times longer than in the earlier two-core run
+(``acl_churn_hosts_in_32`` 1,093 s against 291 s, ``acl_churn_clustered``
+619 s against 213 s), and about three times longer than in a ``make test``
+with three jobs on the other six cores (383 s). ``acl_capacity_clustered``,
+which loads through the window instead of the preload, took the same 733 s as
+before. The cause was not found. The candidates are the preload changes of
+this tree (images gathered once and served from one process) and the busy
+machine. What sets the two-core length is now these tests, not the builds.
+
+The earlier two-core run, before the shared builds, is kept below for
+comparison.
+
 With the preloaded tables, the compiler cache and the mutant reference builds,
 ``.ci/run`` was run on a clean clone with an empty HOME, pinned to two cores
 (``taskset -c 0,1``, so ``nproc`` reports 2). The other six cores of the
@@ -1322,8 +1360,7 @@ detailed placement. Run times are wall times on a shared machine. The rule
 bank, the trie stage, the port range encoder, the key front end, the update
 engine, the register window and the trie result table were run on the
 current RTL with 6 or 8 threads (``PNR_CORES=8``), beside
-the tests and full-size synthesis. The trie root row was run before the port change with one thread, so it no
-longer counts and must be run again.
+the tests and full-size synthesis. The trie root was run on the current RTL but stopped unfinished.
 
 .. list-table:: Layout results
    :header-rows: 1
@@ -1374,12 +1411,12 @@ longer counts and must be run again.
      - 72 min with 8 threads, 8.3 GB
    * - ``cay_trie_root``
      - full, 140 x 140 um
-     - 39,436
-     - 495.5 / 899.2
-     - 24.8 / 10.8
-     - not reached
-     - not reached, stopped in global routing
-     - 43 min
+     - 39,926
+     - 451.3 / 887.5
+     - 11.1 / 19.2
+     - 0
+     - stopped at 80 % of the first pass with 5,467 violations
+     - 49 min with 8 threads on six cores beside a two-core CI run, 14.4 GB
    * - ``cay_trie_result``
      - 2,048 entries, 92 x 192 um (41 % with the macros)
      - 5,088 and 2 macros

@@ -119,14 +119,14 @@ Figures from `make test` are printed by the named test in its log under
 | Re-encode of 1,000 prefixes on a trie filled to 8,192 | no key lost, stalled or misclassified | 101,278 keys in 103,527 cycles with 2,249 slots, none misclassified | `make test`, `acl_reencode_full` |
 | Rule modifications and moves at 2,040 of 2,048 rules | no key misclassified | 79 modified, 102 moved, 19 rejected before writing (no free index keeps the order) | `make test`, `acl_rule_churn` |
 | Encoder example, maximum label length (basic, exclusive, adaptive) | 7, 6, 4 | 7, 6, 4 | `make test`, `host_model` |
-| Tests | all pass | 67 passed, 0 failed | `make test` |
+| Tests | all pass | 89 passed, 0 failed (2,025 s with 3 jobs on a shared machine) | `make test` |
 | Formal proofs | all pass | 5 of 5 unbounded proofs pass | `make formal` |
-| Coverage of the top-level and wrappers tests | 90 % of lines and branches, every cover point | 100.0 % lines (452 of 452), 99.2 % branches (246 of 248), 15 of 15 cover points | `make coverage` in `.ci/run` |
+| Coverage of the top-level and wrappers tests | 90 % of lines and branches, every cover point | 100.0 % lines (441 of 441), 99.3 % branches (272 of 274), every cover point hit | `make coverage` after `make test` |
 | Mutants | every one killed, at most two waived | 28 killed, 2 proved equivalent by eqy (M04, M21), none waived | `make mutants` |
 | AXI writes and reads per cycle, BREADY and RREADY high | one of each per cycle | 1.000 writes and 1.000 reads per cycle (64 of each in 64 cycles), each answered 2 cycles after acceptance | `make test`, `acl_axi_throughput` |
 | Synthesis, full size | 450 MHz at the slow corner | +482 ps worst slack before placement, met | `make synth` |
-| CI run time, 8 cores | about half an hour | 2,126 s, every step passed (`make test` 1,988 s with 67 of 67 tests, mutants 534 s), on a machine shared with a gate-level build | `.ci/run` on a clean clone |
-| CI run time, 2 cores | about half an hour | 5,645 s before the shared builds, every step passed; not measured since, missed | `.ci/run` under `taskset -c 0,1` |
+| CI run time, 8 cores | about half an hour | not measured on the current tree; 2,126 s before the registered AXI channels, every step passed | `.ci/run` on a clean clone |
+| CI run time, 2 cores | about half an hour | missed: stopped after 96 minutes in `make test` with 19 of 89 tests passed and none failed, beside layouts on the other cores; 5,645 s in the last complete run, before the shared builds | `.ci/run` under `taskset -c 0,1` |
 
 Trie words used per stage (stages 1 to 15) by the four 8,192-prefix capacity
 shapes, from `make test` (`host_model`), each also classified end to end by an
@@ -185,7 +185,7 @@ table. Those runs had 6 or 8 threads, beside tests and synthesis:
 | `cay_port_range` | full size, 147 pins, 11,596 cells, 1,350 um2 at 48 % | passed: 11,033 nets routed, none unrouted, no overflow, 0 DRC; setup +611.2 ps (WC), +635.8 ps (BC); hold +39.2 ps (WC), +30.3 ps (BC); recovery +1,194.7 ps and removal +47.5 ps (WC); 34 minutes, 5.2 GB | `make pnr-cay_port_range PNR_CORES=8` |
 | `cay_key_frontend` | full size, 875 pins, 30,090 cells, 4,127 um2 at 51 % | passed: 29,033 nets routed, none unrouted, no overflow, 0 DRC; setup +625.0 ps (WC), +642.9 ps (BC); hold +27.2 ps (WC), +18.3 ps (BC); recovery +1,069.9 ps and removal +21.4 ps (WC); 72 minutes, 10.1 GB | `make pnr-cay_key_frontend PNR_CORES=8` |
 | `cay_update_engine` | full size, 1,125 pins, 68 um die (set by the pins), 8,481 cells, 956 um2 at 22 % | passed: 7,745 nets routed, none unrouted, no overflow, 0 DRC; setup +853.5 ps (WC), +1,125.2 ps (BC); hold +50.1 ps (WC), +46.9 ps (BC); recovery +1,241.9 ps and removal +39.4 ps (WC); 25 minutes, 5.0 GB | `make pnr-cay_update_engine PNR_CORES=8` |
-| `cay_trie_root` | full size, 2,504 pins | not run since the port change; before it stopped in global routing after 43 minutes, setup +495.5 ps and hold +10.8 ps (BC) after clock tree synthesis | `make pnr-cay_trie_root` |
+| `cay_trie_root` | full size, 2,504 pins, 140 um die, 39,926 cells | not finished on the current RTL: stopped in the first detailed routing pass at 80 % with 5,467 violations and 14.4 GB, 49 minutes after the start, with 8 threads on six cores beside a two-core CI run; no global routing overflow; after clock tree synthesis setup +451.3 ps (WC), +887.5 ps (BC), hold +11.1 ps (WC), +19.2 ps (BC) | `make pnr-cay_trie_root PNR_CORES=8` |
 | `cay_trie_result` | 2,048 of 16,384 entries, 236 pins, 2 macros, 92 x 192 um die, 5,088 cells, 6,997 um2 at 41 % | passed at the second attempt, with hold repaired at a 50 ps margin: 1,233 nets routed, none unrouted, no overflow, 0 DRC; setup +882.6 ps (WC), +1,330.8 ps (BC); hold +37.2 ps (WC), +23.9 ps (BC); recovery +1,619.0 ps and removal +75.9 ps (WC); 17 minutes with 6 threads beside another layout, 3.8 GB. The first attempt, with no margin, missed hold by 28.9 ps (WC) and 8.0 ps (BC) from the slot data inputs to the macro write data pins | `make pnr-cay_trie_result PNR_CORES=6` |
 | `cay_resolve` | full size, 2,323 pins, 18 macros | never run | `make pnr-cay_resolve` |
 
