@@ -1416,7 +1416,7 @@ the tests and full-size synthesis. The trie root was run on the current RTL but 
      - 11.1 / 19.2
      - 0
      - stopped at 80 % of the first pass with 5,467 violations
-     - 49 min with 8 threads on six cores beside a two-core CI run, 14.4 GB
+     - 49 min with 6 threads beside a two-core CI run, 14.4 GB
    * - ``cay_trie_result``
      - 2,048 entries, 92 x 192 um (41 % with the macros)
      - 5,088 and 2 macros
