@@ -351,6 +351,26 @@ repository, and the test was run on the copy with ``python3
 dv/run_tests.py --no-coverage --opt 0 acl_small_classify``. None of them is a
 switch in the testbench or the design.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Test bug
+     - Change in the copy
+     - Outcome
+   * - Swapped rule priorities
+     - The host model writes the RULE and ACTION images of rules 0 and 1 at
+       each other's index
+     - Failed with 845 mismatches in 3,181 results, the first one 56 cycles
+       after the keys started (rule 1 seen where the model expected rule 0,
+       and the reverse)
+   * - Entry index taken modulo ``BankRules``
+     - The catch-all rules meant for absent indices are written at index 0
+       instead of 16, as a design that dropped the high entry bits would
+       store them
+     - Failed with 1,274 mismatches in 3,181 results, all after the FLIP
+       that carried the writes (rule 0 seen with the catch-all's action), and
+       RULE_VALID of the written index read back as valid
+
 Preloaded tables
 ----------------
 
@@ -516,23 +536,6 @@ with ``acl_preload_classify``.
 
 .. list-table::
    :header-rows: 1
-
-   * - Test bug
-     - Change in the copy
-     - Outcome
-   * - Swapped rule priorities
-     - The host model writes the RULE and ACTION images of rules 0 and 1 at
-       each other's index
-     - Failed with 845 mismatches in 3,181 results, the first one 56 cycles
-       after the keys started (rule 1 seen where the model expected rule 0,
-       and the reverse)
-   * - Entry index taken modulo ``BankRules``
-     - The catch-all rules meant for absent indices are written at index 0
-       instead of 16, as a design that dropped the high entry bits would
-       store them
-     - Failed with 1,274 mismatches in 3,181 results, all after the FLIP
-       that carried the writes (rule 0 seen with the catch-all's action), and
-       RULE_VALID of the written index read back as valid
 
    * - Deliberate test bug
      - Read-back
