@@ -21,14 +21,39 @@ module cay_host_tb;
   endfunction
 
   // Wall clock in seconds
+  string clock_file = "";
+
   function automatic real wall_seconds();
-    int fd;
+    int  fd;
+    int  process_id = 0;
+    int  fields = 0;
     real t = 0.0;
-    void'($system("mkdir -p build/host && date +%s.%N > build/host/clock.txt"));
-    fd = $fopen("build/host/clock.txt", "r");
+
+    // Name the clock file after this process, because two runs in one tree
+    // would otherwise read each other's half-written file and take zero as the time
+    if (clock_file == "") begin
+      fd = $fopen("/proc/self/stat", "r");
+      if (fd != 0) begin
+        void'($fscanf(fd, "%d", process_id));
+        $fclose(fd);
+      end
+      if (process_id <= 0) begin
+        failures++;
+        $display("CLOCK: no process id in /proc/self/stat");
+      end
+      clock_file = $sformatf("build/host/clock.%0d.txt", process_id);
+    end
+
+    // Read the time that date writes
+    void'($system({"mkdir -p build/host && date +%s.%N > ", clock_file}));
+    fd = $fopen(clock_file, "r");
     if (fd != 0) begin
-      void'($fscanf(fd, "%f", t));
+      fields = $fscanf(fd, "%f", t);
       $fclose(fd);
+    end
+    if (fields != 1) begin
+      failures++;
+      $display("CLOCK: no time read from %s", clock_file);
     end
     return t;
   endfunction
@@ -1120,6 +1145,7 @@ module cay_host_tb;
     if (part == "" || part == "rules") test_rule_changes();
     if (part == "" || part == "churn") for (int shape = 0; shape < 4; shape++) test_churn(shape, churn_changes);
     $display("%0d checks, %0d failures, %0.1f s", checks, failures, wall_seconds() - t0);
+    void'($system({"rm -f ", clock_file}));
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
