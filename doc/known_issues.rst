@@ -52,8 +52,8 @@ Targets and checks
        whole die sit in the router's region query, so the pin-sized dies of
        the earlier runs (8 % to 28 % utilization) needed several GB more than
        their cells. The 64-word trie stage still peaks at 10.3 GB on its
-       144 um die, which its 2,601 pins set, so two such runs cannot share
-       the machine with other work.
+       144 um die (``make pnr-cay_trie_stage``), which its 2,601 pins set, so
+       two such runs cannot share the machine with other work.
    * - Gate-level checks (``make gate-test``, ``make gate-reset``)
      - Passed on the ``small`` build only (one bank of 16 rules, 64 trie
        words per stage, 256 results, no source trie, ranges or counters).
@@ -72,17 +72,12 @@ Targets and checks
        machine and 5.7 GB in Verilator. The preload of the top-level
        testbench writes the RTL's hierarchy, which a netlist lacks, so the
        gate-level build leaves it out (``CAY_TB_NETLIST``). Without that the
-       gate-level build had failed since the preload was added. A
-       deliberate fault in the netlist's compare of destination label bit 1
-       was not caught, because that bit
-       counts only for labels of 19 or 20 bits and ``small_classify`` makes
-       shorter ones.
-       The 64-word trie stages now map to four ``fakeram7_64x256`` macros
-       each.
-       ``small_classify`` makes no label of 19 or 20 bits, so a netlist
-       fault in the compare of the label bits that only such labels use was
-       not caught when planted on a copy of the netlist. An inverted result
-       bit on a copy was caught.
+       gate-level build had failed since the preload was added. The 64-word
+       trie stages now map to four ``fakeram7_64x256`` macros each. A
+       deliberate fault in the compare of destination label bit 1, planted
+       on a copy of the netlist, was not caught, because that bit counts
+       only for labels of 19 or 20 bits and ``small_classify`` makes shorter
+       ones. An inverted result bit on a copy was caught.
    * - Slot control bits read only by assertions
      - Every unit takes the whole 25-bit slot control. The trie root reads
        its index bits, the array and the resolve the index bits above the

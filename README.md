@@ -58,7 +58,7 @@ make-before-break updates through two epochs. The label encoding follows
 
 | Folder | Contents |
 |--------|----------|
-| `rtl/` | The design, file lists `cay_acl.f` and `cay_acl_min.f`, lint waivers |
+| `rtl/` | The design, file lists `cay_acl.f`, `cay_acl_min.f` and `cay_acl_small.f`, lint waivers |
 | `dv/tb/` | Testbenches, reference model, host model |
 | `dv/tests/` | Test list, test inputs in `cases/` |
 | `dv/formal/` | SymbiYosys proofs |
@@ -85,7 +85,7 @@ limit. Each target can also be run alone:
 
 | Target | What it does |
 |--------|--------------|
-| `make lint` | Verilator `-Wall` and slang on the default, smallest and macro builds |
+| `make lint` | Verilator `-Wall` and slang on the default, smallest, `small` and macro builds |
 | `make test` | Every test of `dv/tests/list.txt` under Verilator, assertions on, with coverage counters in the top-level and wrappers testbenches |
 | `make elab` | Yosys elaboration, checks for latches, loops and drivers |
 | `make coverage` | Line, branch and cover-point coverage of the top-level and wrappers tests, from the data of `make test` when run after it |
