@@ -108,8 +108,8 @@ Targets and checks
      - Missed. A ``.ci/run`` of the current tree on two cores, beside
        layouts on the other six, was stopped after 96 minutes
        in ``make test`` with 19 of 89 tests passed and none
-       failed, so it was over the 90 minutes aimed at and its full length is
-       not known. The last complete two-core run, before the shared builds,
+       failed, so it missed the specification's half hour by far and its
+       full length is not known. The last complete two-core run, before the shared builds,
        passed in 5,645 s. The three top-level testbench builds now take 19
        minutes instead of 59, but the preloaded change tests ran three to
        four times longer than in that run while the window-loaded

@@ -840,8 +840,8 @@ to the other six cores, which ran layouts and, for the first hour, a second
 ``make test``. The run did not finish within the time that could be given to
 it and was stopped after 96 minutes, in ``make test`` with
 19 of 89 tests passed and none failed. ``make lint`` had passed
-in 1,375 s and ``make elab`` was still running at ``nice`` 10. The two-core aim
-of 90 minutes is therefore missed.
+in 1,375 s and ``make elab`` was still running at ``nice`` 10. The
+specification's half hour is therefore missed on two cores.
 
 .. list-table:: ``.ci/run`` on two cores, stopped in ``make test``
    :header-rows: 1
