@@ -188,11 +188,8 @@ module cay_formal_sim_tb;
       set_meets_clear <= set_meets_clear + 32'(u_window_props.set_meets_clear != '0);
       irqs <= irqs + 32'(u_window_props.irq);
       writes_split <= writes_split + 32'(u_window_props.aw_fire != u_window_props.w_fire);
-      writes_held <= writes_held + 32'((u_window_props.write_waiting_q == 2'd2)
-                                     && (u_window_props.address_count_q != '0)
-                                     && (u_window_props.value_count_q != '0));
-      reads_held <= reads_held + 32'((u_window_props.read_waiting_q == 2'd2)
-                                   && (u_window_props.read_count_q != '0));
+      writes_held <= writes_held + 32'(u_window_props.write_held);
+      reads_held <= reads_held + 32'(u_window_props.read_held);
     end
   end
 

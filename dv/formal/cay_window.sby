@@ -11,6 +11,8 @@ hierarchy -top cay_reg_window
 proc
 flatten
 select -assert-none i:s_axi_* %co*:-$dff,$adff,$aldff,$dffsr o:* %i
+# Fail when an AXI output is not driven straight from a flop
+select -assert-none o:s_axi_* %ci*:-$dff,$adff,$aldff,$dffsr t:* %i t:$buf %d
 design -reset
 
 read_slang -D FORMAL -D SYNTHESIS -I . --top cay_window_props cay_acl_pkg.sv cay_fifo.sv cay_axi_buffer.sv cay_reg_window.sv cay_window_props.sv
@@ -22,4 +24,6 @@ prep -top cay_window_props
 ../../rtl/cay_fifo.sv
 ../../rtl/cay_axi_buffer.sv
 ../../rtl/cay_reg_window.sv
+cay_queue_step.svh
+cay_formal_reset.svh
 cay_window_props.sv

@@ -41,13 +41,32 @@ module cay_window_props
   localparam int unsigned FifoCountWidth = $clog2(CmdFifoDepth + 1);
 
   // Model entries: write class, write value, write response, read class, read response
-  localparam int unsigned EntryWidth = 2 + StatusWidth;
+  localparam int unsigned QueueWidth = 2 + StatusWidth;
   localparam int unsigned ClassStatus = 0;
   localparam int unsigned ClassIrqEnable = 1;
   localparam int unsigned ClassCommand = 2;
   localparam int unsigned ClassError = 3;
   localparam int unsigned ReplyError = StatusWidth + 1;
   localparam int unsigned ReplyStatus = StatusWidth;
+
+  // Name the model queues
+  localparam int unsigned QueueAddress = 0;
+  localparam int unsigned QueueValue = 1;
+  localparam int unsigned QueueWriteReply = 2;
+  localparam int unsigned QueueRead = 3;
+  localparam int unsigned QueueReadReply = 4;
+  localparam int unsigned Queues = 5;
+
+`ifdef FORMAL
+  // Compare only bits 4:0 of the read data in the proof. The whole word pulls the read-back
+  // register and both 32-bit counters into the cone and makes the proof much longer. The buffer
+  // proof holds the whole word.
+  localparam int unsigned CheckedReadBits = StatusWidth;
+`else
+  localparam int unsigned CheckedReadBits = 32;
+`endif
+
+  `include "cay_queue_step.svh"
 
   logic                  awready;
   logic                  wready;
@@ -117,8 +136,8 @@ module cay_window_props
     return (addr[11:8] == page) && (addr[1:0] == 2'b00) && (addr[7:2] <= 6'd32);
   endfunction
 
-  function automatic logic [EntryWidth-1:0] write_class(logic [11:0] addr);
-    logic [EntryWidth-1:0] result;
+  function automatic logic [QueueWidth-1:0] write_class(logic [11:0] addr);
+    logic [QueueWidth-1:0] result;
     result = '0;
     result[ClassStatus] = (addr == AddrStatus);
     result[ClassIrqEnable] = (addr == AddrIrqEnable);
@@ -127,30 +146,13 @@ module cay_window_props
     return result;
   endfunction
 
-  function automatic logic [EntryWidth-1:0] read_class(logic [11:0] addr);
-    logic [EntryWidth-1:0] result;
+  function automatic logic [QueueWidth-1:0] read_class(logic [11:0] addr);
+    logic [QueueWidth-1:0] result;
     result = '0;
     result[ClassStatus] = (addr == AddrStatus);
     result[ClassError] = !(((addr[1:0] == 2'b00) && (addr <= AddrLastRegister)) ||
                            word_page(addr, 4'h1) || word_page(addr, 4'h2));
     return result;
-  endfunction
-
-  // Step a two-entry queue: the oldest entry leaves first, then an arrival joins behind
-  function automatic void step_queue(
-      input logic [1:0][EntryWidth-1:0] queue, input logic [1:0] count, input logic leave,
-      input logic arrive, input logic [EntryWidth-1:0] entry,
-      output logic [1:0][EntryWidth-1:0] queue_next, output logic [1:0] count_next);
-    queue_next = queue;
-    count_next = count;
-    if (leave && (count != '0)) begin
-      queue_next[0] = queue[1];
-      count_next = count - 1'b1;
-    end
-    if (arrive && (count_next != Full)) begin
-      queue_next[count_next[0]] = entry;
-      count_next = count_next + 1'b1;
-    end
   endfunction
 
   // Take the handshakes
@@ -168,50 +170,45 @@ module cay_window_props
 
   // Model the specified timing: a request waits until both halves are in and fewer than two
   // responses wait
-  logic                                             open_q;
-  logic        [               1:0][EntryWidth-1:0] address_queue_q;
-  logic        [               1:0][EntryWidth-1:0] address_queue_d;
-  logic        [               1:0]                 address_count_q;
-  logic        [               1:0]                 address_count_d;
-  logic        [               1:0][EntryWidth-1:0] value_queue_q;
-  logic        [               1:0][EntryWidth-1:0] value_queue_d;
-  logic        [               1:0]                 value_count_q;
-  logic        [               1:0]                 value_count_d;
-  logic        [               1:0][EntryWidth-1:0] write_reply_q;
-  logic        [               1:0][EntryWidth-1:0] write_reply_d;
-  logic        [               1:0]                 write_waiting_q;
-  logic        [               1:0]                 write_waiting_d;
-  logic        [               1:0][EntryWidth-1:0] read_queue_q;
-  logic        [               1:0][EntryWidth-1:0] read_queue_d;
-  logic        [               1:0]                 read_count_q;
-  logic        [               1:0]                 read_count_d;
-  logic        [               1:0][EntryWidth-1:0] read_reply_q;
-  logic        [               1:0][EntryWidth-1:0] read_reply_d;
-  logic        [               1:0]                 read_waiting_q;
-  logic        [               1:0]                 read_waiting_d;
-  logic        [FifoCountWidth-1:0]                 fifo_count_q;
-  logic        [FifoCountWidth-1:0]                 fifo_count_d;
+  logic [Queues-1:0][1:0][QueueWidth-1:0] queue_q;
+  logic [Queues-1:0][1:0][QueueWidth-1:0] queue_d;
+  logic [Queues-1:0][1:0] count_q;
+  logic [Queues-1:0][1:0] count_d;
+  logic [Queues-1:0] leave;
+  logic [Queues-1:0] arrive;
+  logic [Queues-1:0][QueueWidth-1:0] arrival;
 
-  logic                                             write_go;
-  logic                                             read_go;
-  logic        [    EntryWidth-1:0]                 address_head;
-  logic        [   StatusWidth-1:0]                 value_head;
-  logic                                             status_write;
-  logic                                             irq_enable_write;
-  logic                                             expected_flush;
-  logic                                             dropped;
-  logic                                             pushed;
-  logic        [   StatusWidth-1:0]                 clear_bits;
-  cay_status_t                                      hardware_set;
-  logic        [   StatusWidth-1:0]                 set_meets_clear;
-  logic        [   StatusWidth-1:0]                 set_bits;
-  logic        [    EntryWidth-1:0]                 write_reply;
-  logic        [    EntryWidth-1:0]                 read_reply;
+  logic open_q;
+  logic [FifoCountWidth-1:0] fifo_count_q;
+  logic [FifoCountWidth-1:0] fifo_count_d;
+  logic write_waiting;
+  logic read_waiting;
+  logic write_go;
+  logic read_go;
+  logic write_held;
+  logic read_held;
+  logic [QueueWidth-1:0] address_head;
+  logic [StatusWidth-1:0] value_head;
+  logic status_write;
+  logic irq_enable_write;
+  logic expected_flush;
+  logic dropped;
+  logic pushed;
+  logic [StatusWidth-1:0] clear_bits;
+  cay_status_t hardware_set;
+  logic [StatusWidth-1:0] set_meets_clear;
+  logic [StatusWidth-1:0] set_bits;
+  logic [QueueWidth-1:0] write_reply;
+  logic [QueueWidth-1:0] read_reply;
 
-  assign write_go = (address_count_q != '0) && (value_count_q != '0) && (write_waiting_q != Full);
-  assign read_go = (read_count_q != '0) && (read_waiting_q != Full);
-  assign address_head = address_queue_q[0];
-  assign value_head = value_queue_q[0][StatusWidth-1:0];
+  assign write_waiting = (count_q[QueueAddress] != '0) && (count_q[QueueValue] != '0);
+  assign read_waiting = (count_q[QueueRead] != '0);
+  assign write_go = write_waiting && (count_q[QueueWriteReply] != Full);
+  assign read_go = read_waiting && (count_q[QueueReadReply] != Full);
+  assign write_held = write_waiting && (count_q[QueueWriteReply] == Full);
+  assign read_held = read_waiting && (count_q[QueueReadReply] == Full);
+  assign address_head = queue_q[QueueAddress][0];
+  assign value_head = queue_q[QueueValue][0][StatusWidth-1:0];
 
   assign status_write = write_go && address_head[ClassStatus];
   assign irq_enable_write = write_go && address_head[ClassIrqEnable];
@@ -237,22 +234,35 @@ module cay_window_props
     write_reply = '0;
     write_reply[ReplyError] = address_head[ClassError] || dropped;
     read_reply = '0;
-    read_reply[ReplyError] = read_queue_q[0][ClassError];
-    read_reply[ReplyStatus] = read_queue_q[0][ClassStatus];
+    read_reply[ReplyError] = queue_q[QueueRead][0][ClassError];
+    read_reply[ReplyStatus] = queue_q[QueueRead][0][ClassStatus];
     read_reply[StatusWidth-1:0] = status;
   end
 
+  // Join each queue to its handshakes
   always_comb begin
-    step_queue(address_queue_q, address_count_q, write_go, aw_fire, write_class(s_axi_awaddr_i),
-               address_queue_d, address_count_d);
-    step_queue(value_queue_q, value_count_q, write_go, w_fire,
-               EntryWidth'(s_axi_wdata_i[StatusWidth-1:0]), value_queue_d, value_count_d);
-    step_queue(write_reply_q, write_waiting_q, b_fire, write_go, write_reply, write_reply_d,
-               write_waiting_d);
-    step_queue(read_queue_q, read_count_q, read_go, ar_fire, read_class(s_axi_araddr_i),
-               read_queue_d, read_count_d);
-    step_queue(read_reply_q, read_waiting_q, r_fire, read_go, read_reply, read_reply_d,
-               read_waiting_d);
+    leave[QueueAddress]      = write_go;
+    arrive[QueueAddress]     = aw_fire;
+    arrival[QueueAddress]    = write_class(s_axi_awaddr_i);
+    leave[QueueValue]        = write_go;
+    arrive[QueueValue]       = w_fire;
+    arrival[QueueValue]      = QueueWidth'(s_axi_wdata_i[StatusWidth-1:0]);
+    leave[QueueWriteReply]   = b_fire;
+    arrive[QueueWriteReply]  = write_go;
+    arrival[QueueWriteReply] = write_reply;
+    leave[QueueRead]         = read_go;
+    arrive[QueueRead]        = ar_fire;
+    arrival[QueueRead]       = read_class(s_axi_araddr_i);
+    leave[QueueReadReply]    = r_fire;
+    arrive[QueueReadReply]   = read_go;
+    arrival[QueueReadReply]  = read_reply;
+  end
+
+  // Step every queue
+  always_comb begin
+    for (int i = 0; i < Queues; i++) begin
+      step_queue(queue_q[i], count_q[i], leave[i], arrive[i], arrival[i], queue_d[i], count_d[i]);
+    end
   end
 
   // Count FIFO entries as FIFO_FREE reports them
@@ -268,41 +278,32 @@ module cay_window_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q          <= 1'b0;
-      address_queue_q <= '0;
-      address_count_q <= '0;
-      value_queue_q   <= '0;
-      value_count_q   <= '0;
-      write_reply_q   <= '0;
-      write_waiting_q <= '0;
-      read_queue_q    <= '0;
-      read_count_q    <= '0;
-      read_reply_q    <= '0;
-      read_waiting_q  <= '0;
-      fifo_count_q    <= '0;
+      open_q       <= 1'b0;
+      queue_q      <= '0;
+      count_q      <= '0;
+      fifo_count_q <= '0;
     end else begin
-      open_q          <= init_done_i;
-      address_queue_q <= address_queue_d;
-      address_count_q <= address_count_d;
-      value_queue_q   <= value_queue_d;
-      value_count_q   <= value_count_d;
-      write_reply_q   <= write_reply_d;
-      write_waiting_q <= write_waiting_d;
-      read_queue_q    <= read_queue_d;
-      read_count_q    <= read_count_d;
-      read_reply_q    <= read_reply_d;
-      read_waiting_q  <= read_waiting_d;
-      fifo_count_q    <= fifo_count_d;
+      open_q       <= init_done_i;
+      queue_q      <= queue_d;
+      count_q      <= count_d;
+      fifo_count_q <= fifo_count_d;
     end
   end
 
-  // Remember the last cycle's writes and sets
-  logic [StatusWidth-1:0] set_meets_clear_q;
-  logic [StatusWidth-1:0] clear_bits_q;
-  logic [StatusWidth-1:0] set_bits_q;
-  logic                   dropped_q;
-  logic                   irq_enable_write_q;
-  logic [StatusWidth-1:0] irq_enable_value_q;
+  // Remember the last cycle's writes, sets and held responses
+  logic [    StatusWidth-1:0] set_meets_clear_q;
+  logic [    StatusWidth-1:0] clear_bits_q;
+  logic [    StatusWidth-1:0] set_bits_q;
+  logic                       dropped_q;
+  logic                       irq_enable_write_q;
+  logic [    StatusWidth-1:0] irq_enable_value_q;
+  logic                       write_stalled_q;
+  logic [                1:0] bresp_q;
+  logic                       read_stalled_q;
+  logic [CheckedReadBits+1:0] read_output;
+  logic [CheckedReadBits+1:0] read_output_q;
+
+  assign read_output = {rresp, rdata[CheckedReadBits-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -312,6 +313,10 @@ module cay_window_props
       dropped_q          <= 1'b0;
       irq_enable_write_q <= 1'b0;
       irq_enable_value_q <= '0;
+      write_stalled_q    <= 1'b0;
+      bresp_q            <= '0;
+      read_stalled_q     <= 1'b0;
+      read_output_q      <= '0;
     end else begin
       set_meets_clear_q  <= set_meets_clear;
       clear_bits_q       <= clear_bits;
@@ -319,6 +324,10 @@ module cay_window_props
       dropped_q          <= dropped;
       irq_enable_write_q <= irq_enable_write;
       irq_enable_value_q <= value_head;
+      write_stalled_q    <= bvalid && !s_axi_bready_i;
+      bresp_q            <= bresp;
+      read_stalled_q     <= rvalid && !s_axi_rready_i;
+      read_output_q      <= read_output;
     end
   end
 
@@ -327,26 +336,15 @@ module cay_window_props
   logic                   read_reply_error;
   logic                   read_reply_status;
   logic [StatusWidth-1:0] read_reply_value;
+  logic                   read_status_match;
 
-  assign write_reply_error = write_reply_q[0][ReplyError];
-  assign read_reply_error  = read_reply_q[0][ReplyError];
-  assign read_reply_status = read_reply_q[0][ReplyStatus];
-  assign read_reply_value  = read_reply_q[0][StatusWidth-1:0];
+  assign write_reply_error = queue_q[QueueWriteReply][0][ReplyError];
+  assign read_reply_error  = queue_q[QueueReadReply][0][ReplyError];
+  assign read_reply_status = queue_q[QueueReadReply][0][ReplyStatus];
+  assign read_reply_value  = queue_q[QueueReadReply][0][StatusWidth-1:0];
+  assign read_status_match = rdata[CheckedReadBits-1:0] == CheckedReadBits'(read_reply_value);
 
-`ifdef FORMAL
-
-  // Start in reset
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) assume (!rst_ni);
-  end
-
-  // Init done comes from a flop of the same reset and stays high until reset
+  // Note when init done has been high since reset
   logic init_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -357,47 +355,57 @@ module cay_window_props
     end
   end
 
+  `include "cay_formal_reset.svh"
+
+  // Init done comes from a flop of the same reset and stays high until reset. Simulation
+  // checks these on the stimulus.
   InitLowInReset_M :
   assume property (@(posedge clk_i) rst_ni || !init_done_i);
   InitStaysHigh_M :
   assume property (@(posedge clk_i) !init_seen_q || init_done_i);
 
-  SetWinsOverClear_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (set_meets_clear_q & ~status) == '0);
-  ClearTakesEffect_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (clear_bits_q & ~set_bits_q & status) == '0);
-  OverflowOnDrop_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !dropped_q || status.overflow);
-  IrqEnableWritten_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !irq_enable_write_q || (irq_enable == irq_enable_value_q));
-  FlushOnErrorClear_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush == expected_flush);
-  IrqMatchesStatus_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) irq == ((status & irq_enable) != '0));
-  AddressReady_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      awready == (open_q && (address_count_q != Full)));
-  ValueReady_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wready == (open_q && (value_count_q != Full)));
-  ReadReady_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      arready == (open_q && (read_count_q != Full)));
-  WriteAnswered_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bvalid == (write_waiting_q != '0));
-  WriteResponse_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !bvalid || (bresp == (write_reply_error ? RespSlverr : RespOkay)));
-  ReadAnswered_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rvalid == (read_waiting_q != '0));
-  ReadResponse_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !rvalid || (rresp == (read_reply_error ? RespSlverr : RespOkay)));
-  ReadStatusValue_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(rvalid && read_reply_status) || (rdata[StatusWidth-1:0] == read_reply_value));
+  // Write each property once, as one expression that Yosys can read without SVA implications
+  `define CAY_WINDOW_PROPERTY(name, expr) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (expr));
+
+  // Check the status register
+  `CAY_WINDOW_PROPERTY(SetWinsOverClear_P, (set_meets_clear_q & ~status) == '0)
+  `CAY_WINDOW_PROPERTY(ClearTakesEffect_P, (clear_bits_q & ~set_bits_q & status) == '0)
+  `CAY_WINDOW_PROPERTY(OverflowOnDrop_P, !dropped_q || status.overflow)
+  `CAY_WINDOW_PROPERTY(IrqEnableWritten_P,
+                       !irq_enable_write_q || (irq_enable == irq_enable_value_q))
+  `CAY_WINDOW_PROPERTY(FlushOnErrorClear_P, flush == expected_flush)
+  `CAY_WINDOW_PROPERTY(IrqMatchesStatus_P, irq == ((status & irq_enable) != '0))
+
+  // Check the FIFO count that FIFO_FREE reports. The proof needs it as well, because the drop
+  // properties take minutes to converge without it and seconds with it.
+  `CAY_WINDOW_PROPERTY(FifoCountMatches_P, fifo_count_q == u_window.fifo_count)
+
+  // Check the requests taken
+  `CAY_WINDOW_PROPERTY(AddressReady_P, awready == (open_q && (count_q[QueueAddress] != Full)))
+  `CAY_WINDOW_PROPERTY(ValueReady_P, wready == (open_q && (count_q[QueueValue] != Full)))
+  `CAY_WINDOW_PROPERTY(ReadReady_P, arready == (open_q && (count_q[QueueRead] != Full)))
+
+  // Check that no request or response meets a full model queue, so the model drops nothing
+  for (genvar i = 0; i < Queues; i++) begin : gen_queue
+    `CAY_WINDOW_PROPERTY(QueueRoom_P, !(arrive[i] && !leave[i] && (count_q[i] == Full)))
+  end
+
+  // Check the responses
+  `CAY_WINDOW_PROPERTY(WriteAnswered_P, bvalid == (count_q[QueueWriteReply] != '0))
+  `CAY_WINDOW_PROPERTY(WriteResponse_P,
+                       !bvalid || (bresp == (write_reply_error ? RespSlverr : RespOkay)))
+  `CAY_WINDOW_PROPERTY(WriteResponseHeld_P, !write_stalled_q || (bvalid && (bresp == bresp_q)))
+  `CAY_WINDOW_PROPERTY(ReadAnswered_P, rvalid == (count_q[QueueReadReply] != '0))
+  `CAY_WINDOW_PROPERTY(ReadResponse_P,
+                       !rvalid || (rresp == (read_reply_error ? RespSlverr : RespOkay)))
+  `CAY_WINDOW_PROPERTY(ReadStatusValue_P, !(rvalid && read_reply_status) || read_status_match)
+  `CAY_WINDOW_PROPERTY(ReadResponseHeld_P,
+                       !read_stalled_q || (rvalid && (read_output == read_output_q)))
+
+  `undef CAY_WINDOW_PROPERTY
+
+  // Check the outputs in reset and before init done
   NoReadyInReset_P :
   assert property (@(posedge clk_i) rst_ni || !(awready || wready || arready));
   NoValidInReset_P :
@@ -405,69 +413,13 @@ module cay_window_props
   NoReadyBeforeInit_P :
   assert property (@(posedge clk_i) init_done_i || !(awready || wready || arready));
 
-`else
-
-  // Check the stimulus
-  InitLowInReset_M :
-  assume property (@(posedge clk_i) !rst_ni |-> !init_done_i);
-  InitStaysHigh_M :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) $past(init_done_i) |-> init_done_i);
-
-  SetWinsOverClear_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      set_meets_clear_q != '0 |-> (status & set_meets_clear_q) == set_meets_clear_q);
-  ClearTakesEffect_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      clear_bits_q != '0 |-> (status & clear_bits_q & ~set_bits_q) == '0);
-  OverflowOnDrop_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dropped |=> status.overflow);
-  IrqEnableWritten_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      irq_enable_write |=> irq_enable == irq_enable_value_q);
-  FlushOnErrorClear_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) expected_flush |-> flush);
-  FlushOnlyOnErrorClear_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush |-> expected_flush);
-  IrqMatchesStatus_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) irq == ((status & irq_enable) != '0));
-  AddressReady_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      awready == (open_q && (address_count_q != Full)));
-  ValueReady_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wready == (open_q && (value_count_q != Full)));
-  ReadReady_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      arready == (open_q && (read_count_q != Full)));
-  WriteAnswered_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bvalid == (write_waiting_q != '0));
-  WriteResponse_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bvalid |-> bresp == (write_reply_error ? RespSlverr : RespOkay));
-  ReadAnswered_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rvalid == (read_waiting_q != '0));
-  ReadResponse_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rvalid |-> rresp == (read_reply_error ? RespSlverr : RespOkay));
-  ReadStatusValue_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rvalid && read_reply_status |-> rdata == 32'(read_reply_value));
-  NoReadyInReset_P :
-  assert property (@(posedge clk_i) !rst_ni |-> !(awready || wready || arready));
-  NoValidInReset_P :
-  assert property (@(posedge clk_i) !rst_ni |-> !(bvalid || rvalid));
-  NoReadyBeforeInit_P :
-  assert property (@(posedge clk_i) !init_done_i |-> !(awready || wready || arready));
-
+`ifndef FORMAL
   SetMeetsClear_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) set_meets_clear != '0);
   WriteWaitsForResponse_C :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      (address_count_q != '0) && (value_count_q != '0) && (write_waiting_q == Full));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) write_held);
   ReadWaitsForResponse_C :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      (read_count_q != '0) && (read_waiting_q == Full));
-
+  cover property (@(posedge clk_i) disable iff (!rst_ni) read_held);
 `endif
 
 endmodule

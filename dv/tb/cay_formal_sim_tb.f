@@ -1,3 +1,4 @@
++incdir+../formal
 ../formal/cay_fifo_props.sv
 ../formal/cay_frontend_props.sv
 ../formal/cay_engine_props.sv
