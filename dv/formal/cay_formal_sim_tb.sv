@@ -5,6 +5,7 @@ module cay_formal_sim_tb;
 
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned FifoWidth = 3;
+  localparam int unsigned BufferWidth = 8;
   localparam logic [FifoWidth-1:0] Mark = '1;
   localparam int unsigned ReturnGap = 4;
   localparam int unsigned ReturnBound = 8;
@@ -98,6 +99,23 @@ module cay_formal_sim_tb;
       .rd_valid_i    (rd_valid)
   );
 
+  // Channel buffer stimulus
+  logic                   buffer_enable;
+  logic                   buffer_valid;
+  logic [BufferWidth-1:0] buffer_data;
+  logic                   buffer_ready;
+
+  cay_axi_buffer_props #(
+      .Width(BufferWidth)
+  ) u_buffer_props (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .enable_i(buffer_enable),
+      .valid_i (buffer_valid),
+      .data_i  (buffer_data),
+      .ready_i (buffer_ready)
+  );
+
   // Register window stimulus
   logic        awvalid;
   logic [11:0] awaddr;
@@ -174,6 +192,8 @@ module cay_formal_sim_tb;
   int unsigned writes_split = 0;
   int unsigned writes_held = 0;
   int unsigned reads_held = 0;
+  int unsigned buffer_full = 0;
+  int unsigned buffer_stalls = 0;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -190,6 +210,8 @@ module cay_formal_sim_tb;
       writes_split <= writes_split + 32'(u_window_props.aw_fire != u_window_props.w_fire);
       writes_held <= writes_held + 32'(u_window_props.write_held);
       reads_held <= reads_held + 32'(u_window_props.read_held);
+      buffer_full <= buffer_full + 32'(u_buffer_props.count_q == 2'd2);
+      buffer_stalls <= buffer_stalls + 32'(u_buffer_props.stalled_q);
     end
   end
 
@@ -271,6 +293,14 @@ module cay_formal_sim_tb;
     rd_valid = u_engine_props.u_engine.read_pending_q && one_in(4);
   endtask
 
+  // Drive the channel buffer without holding requests, which the buffer does not need
+  task automatic drive_buffer();
+    buffer_enable = !one_in(20);
+    buffer_valid  = one_in(2);
+    buffer_data   = BufferWidth'($urandom);
+    buffer_ready  = one_in(2);
+  endtask
+
   // Drive the register window, holding each request until it is taken and AW and W apart
   task automatic drive_window();
     logic [11:0] addresses[6] = '{12'h010, 12'h010, 12'h014, 12'h01C, 12'h100, 12'h00C};
@@ -309,11 +339,13 @@ module cay_formal_sim_tb;
     {awvalid, wvalid, bready, arvalid, rready, window_cmd_ready} = '0;
     {awaddr, araddr, wdata} = '0;
     {err_invalid, err_range, err_discarded, epoch_fault} = '0;
+    {buffer_enable, buffer_valid, buffer_ready} = '0;
+    buffer_data = '0;
   endtask
 
   initial begin
     void'($value$plusargs("cycles=%d", cycles));
-    $display("formal_sim: %0d cycles of random stimulus on four property wrappers", cycles);
+    $display("formal_sim: %0d cycles of random stimulus on five property wrappers", cycles);
     drive_idle();
     frontend_epoch = 1'b0;
     init_done = 1'b0;
@@ -344,6 +376,7 @@ module cay_formal_sim_tb;
       drive_frontend();
       drive_engine();
       drive_window();
+      drive_buffer();
       if ((cycle + 1) % ReportEvery == 0) begin
         $display("formal_sim: cycle %0d, %0d marked pops, %0d flips, %0d retires", cycle + 1,
                  mark_pops, flips, retires);
@@ -358,9 +391,12 @@ module cay_formal_sim_tb;
     $display("formal_sim: set meets clear %0d, irq cycles %0d", set_meets_clear, irqs);
     $display("formal_sim: AW and W taken apart %0d, writes held %0d, reads held %0d", writes_split,
              writes_held, reads_held);
+    $display("formal_sim: channel buffer full %0d, entries stalled %0d", buffer_full,
+             buffer_stalls);
     if ((mark_pops == 0) || (flushes == 0) || (credits_exhausted == 0) || (slots == 0)
         || (flips == 0) || (retires == 0) || (long_flip_waits == 0) || (set_meets_clear == 0)
-        || (irqs == 0) || (writes_split == 0) || (writes_held == 0) || (reads_held == 0)) begin
+        || (irqs == 0) || (writes_split == 0) || (writes_held == 0) || (reads_held == 0)
+        || (buffer_full == 0) || (buffer_stalls == 0)) begin
       $display("TEST FAILED: a property was never exercised");
     end else begin
       $display("TEST PASSED");

@@ -3,4 +3,5 @@
 ../formal/cay_frontend_props.sv
 ../formal/cay_engine_props.sv
 ../formal/cay_window_props.sv
+../formal/cay_axi_buffer_props.sv
 ../formal/cay_formal_sim_tb.sv
