@@ -7,13 +7,17 @@ that must be neither lost nor counted twice, and progress within a bound. Each
 proof is a property wrapper in ``dv/formal/`` that instantiates one unit and
 leaves its inputs free, apart from the assumptions listed for it. Helper
 registers in the wrapper hold whatever a property needs from earlier cycles,
-so every property that SymbiYosys proves is a single expression. The wrapper
-keeps the same properties as concurrent SVA for Verilator under
-``ifndef FORMAL``.
+so every property that SymbiYosys proves is a single expression. The window
+and channel buffer wrappers write each property once, as a concurrent
+assertion of that expression, and Verilator runs the same line. The FIFO,
+front-end and engine wrappers keep a second copy of their properties as SVA
+implications for Verilator under ``ifndef FORMAL``.
 
 Every proof starts with reset asserted in its first cycle. After that, reset
 is a free input and may assert in any cycle, so the properties also hold across
-a reset in mid-traffic.
+a reset in mid-traffic. The window and buffer wrappers take this setup from
+``dv/formal/cay_formal_reset.svh``, and both step their model queues through
+the two-entry queue function in ``dv/formal/cay_queue_step.svh``.
 
 Running the proofs
 ------------------
@@ -25,7 +29,10 @@ proof with its verdict and run time, and ends with a count of passed and failed
 proofs. A proof passes only when SymbiYosys reports PASS. A counterexample, an
 undecided induction step, a crash or a time-out (30 minutes, or
 ``FORMAL_TIMEOUT`` seconds) is a failure, and the script then exits non-zero.
-The five proofs take a few minutes together.
+The proofs run side by side, one per core (``FORMAL_JOBS`` sets the count).
+In the last ``make formal`` run, on six cores shared with other work, all six
+proofs passed and the whole run took 96 s. The table gives the wall time of
+each proof in that run, with all six running at once.
 
 Every wrapper reads the RTL with ``SYNTHESIS`` defined, which removes the
 units' own assertions, because Yosys does not read SVA implications. Those
@@ -39,31 +46,43 @@ assertions still run in every simulation.
      - Engine
      - Depth
      - Sizes
+     - Last ``make formal``
    * - ``cay_fifo``
      - ``cay_fifo``
      - abc pdr
      - Unbounded
      - ``Depth`` 4, ``Width`` 3
+     - PASS, 28 s
    * - ``cay_frontend``
      - ``cay_key_frontend``
      - abc pdr
      - Unbounded
      - Full size, 64 credits
+     - PASS, 41 s
    * - ``cay_engine_epoch``
      - ``cay_update_engine``
      - abc pdr
      - Unbounded
      - ``TrieWords`` 4, ``TrieResults`` 8, results within 8 cycles
+     - PASS, 96 s
    * - ``cay_engine_slot``
      - ``cay_update_engine``
      - smtbmc yices, k-induction
      - Unbounded (induction at k = 4)
      - As ``cay_engine_epoch``, one slot register of 1,040 data bits
+     - PASS, 43 s
+   * - ``cay_axi_buffer``
+     - ``cay_axi_buffer``
+     - abc pdr
+     - Unbounded
+     - ``Width`` 34
+     - PASS, 6 s
    * - ``cay_window``
      - ``cay_reg_window``
      - abc pdr
      - Unbounded
      - Full size, 64-entry command FIFO
+     - PASS, 44 s
 
 Command FIFO
 ------------
@@ -211,6 +230,42 @@ top-level tests, not here. The proofs leave out the contents of the staging
 buffer, the read-back path, and which commands are classed as invalid or out of
 range.
 
+AXI channel buffer
+------------------
+
+Every AXI channel of the register window passes through a ``cay_axi_buffer``
+of two entries. The wrapper ``cay_axi_buffer_props`` leaves ``enable_i``,
+``valid_i``, ``data_i`` and ``ready_i`` free and keeps the entries that the
+buffer has taken in a two-entry model queue, in the order of the handshakes.
+An entry leaves the model when ``valid_o`` and ``ready_i`` are both high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``ReadyFromRoom_P``
+     - ``ready_o`` is high exactly when ``enable_i`` was high in the cycle
+       before and the model holds fewer than two entries
+   * - ``ValidFromModel_P``
+     - ``valid_o`` is high exactly while the model holds an entry
+   * - ``DataInOrder_P``
+     - While ``valid_o`` is high, ``data_o`` equals the oldest entry in the
+       model
+   * - ``DataHeld_P``
+     - An entry that was offered and not taken is offered again, with the
+       same data, in the next cycle
+   * - ``NoReadyInReset_P``, ``NoValidInReset_P``
+     - ``ready_o`` and ``valid_o`` are low while ``rst_ni`` is low
+
+Together these show that every entry taken leaves once, in order, and that
+``ready_o`` never depends on ``ready_i`` in the same cycle. The proof runs at
+a width of 34 bits, the widest instance in the window (the read response, 32
+data bits and RRESP). Narrower instances are not proved on their own, but
+every data bit has the same logic. Before the proof, the same SymbiYosys run
+elaborates ``cay_axi_buffer`` on its own and fails if any gate lies between
+one of its outputs and the flops that drive it.
+
 Register window
 ---------------
 
@@ -218,12 +273,14 @@ The wrapper ``cay_window_props`` holds a model of the AXI4-Lite timing that
 the interface specification gives, driven by the handshakes alone. It keeps
 the AW, W and AR requests that have been taken and have not yet executed, and
 the write and read responses that wait, each in a two-entry queue in the order
-of the handshakes. A write executes when its address and its data are both
-in and fewer than two write responses wait, and a read executes when fewer
-than two read responses wait. The model also counts the command FIFO entries
-from the CMD and DATA writes it executes, the entries the engine takes and
-the flushes, and it drops a CMD or DATA write that executes while the count is
-64. The wrapper reads ``status_q`` and ``irq_enable_q`` inside the window.
+of the handshakes. These five queues are stepped in one loop through the
+shared queue function. A write executes when its address and its data are
+both in and fewer than two write responses wait, and a read executes when
+fewer than two read responses wait. The model also counts the command FIFO
+entries from the CMD and DATA writes it executes, the entries the engine takes
+and the flushes, and it drops a CMD or DATA write that executes while the
+count is 64. The wrapper reads ``status_q``, ``irq_enable_q`` and
+``fifo_count`` inside the window.
 
 The wrapper assumes that ``init_done_i`` is low while ``rst_ni`` is low and,
 once high, stays high until the next reset. Both hold at the top level because
@@ -241,6 +298,9 @@ is not assumed to hold a request until it is taken.
    * - ``AddressReady_P``, ``ValueReady_P``, ``ReadReady_P``
      - ``awready``, ``wready`` and ``arready`` are high exactly while the
        window is open and fewer than two requests of their channel wait
+   * - ``QueueRoom_P`` (one per model queue)
+     - No request or response arrives at a full model queue unless an entry
+       leaves it in the same cycle, so the model never drops an entry
    * - ``WriteAnswered_P``, ``ReadAnswered_P``
      - ``bvalid`` and ``rvalid`` are high exactly while a response waits in
        the model, so no response is lost, duplicated or given early
@@ -248,12 +308,21 @@ is not assumed to hold a request until it is taken.
      - ``bresp`` and ``rresp`` belong to the oldest waiting response, which
        is SLVERR for an address that cannot be written (or read) and for a
        dropped CMD or DATA write
+   * - ``WriteResponseHeld_P``
+     - A write response that was offered and not taken is offered again in
+       the next cycle with the same ``bresp``
+   * - ``ReadResponseHeld_P``
+     - A read response that was offered and not taken is offered again in
+       the next cycle with the same ``rresp`` and checked read bits
    * - ``ReadStatusValue_P``
      - A read of STATUS returns STATUS as it was at the start of the read's
-       execute cycle
+       execute cycle, in the checked read bits
+   * - ``FifoCountMatches_P``
+     - The command FIFO count that FIFO_FREE reports equals the model's count
    * - ``FlushOnErrorClear_P``
      - ``flush_o`` is high in exactly the cycles in which a write to STATUS
        executes whose bits 3:0 have a one where STATUS holds a command error
+       (one equality, in the proof and in simulation)
    * - ``SetWinsOverClear_P``
      - A hardware set of a STATUS bit in the execute cycle of a
        write-one-to-clear of that bit leaves it set
@@ -277,29 +346,78 @@ accepted, one of each per cycle at most. The overflow bit is set only by a
 dropped CMD or DATA write, and only one write executes per cycle, so the set
 can never meet a clear of that bit.
 
-In the proof, ``ReadStatusValue_P`` compares only bits 4:0 of the read data,
-because the whole word would pull the read-back register and both 32-bit
-counters into the cone of the property and make the proof much longer. The
-SVA form compares the whole word. The proof leaves out the read data of the
-other registers and the FIFO contents, which the top-level tests check.
+The checked read bits are bits 4:0 in the proof and the whole 32-bit word in
+simulation, set by ``CheckedReadBits``. The whole word would pull the
+read-back register and both 32-bit counters into the cone of the property and
+make the proof much longer. That the read response buffer holds the other
+bits of a stalled response is shown by the channel buffer proof at 34 bits.
+The proof leaves out the read data of the other registers and the FIFO
+contents, which the top-level tests check.
+
+``FifoCountMatches_P`` is kept in the proof as well as in simulation, because
+with it pdr closes the drop properties in seconds instead of minutes.
 
 Before the proof, the same SymbiYosys run elaborates ``cay_reg_window`` on its
-own and fails if any AXI input reaches an output of the window without passing
-through a flop. This covers every AXI output and every output to the engine
-(``cmd_valid_o``, ``cmd_o``, ``halt_o``, ``flush_o``) and ``irq_o``.
+own and makes two structural checks. The first fails if any AXI input reaches
+an output of the window without passing through a flop. This covers every AXI
+output, every output to the engine (``cmd_valid_o``, ``cmd_o``, ``halt_o``,
+``flush_o``) and ``irq_o``. The second fails if any gate lies between an AXI
+output (``s_axi_*``) and the flops that drive it, so such a gate is caught
+even when no AXI input feeds it.
 
 Simulation of the same properties
 ---------------------------------
 
 The test ``formal_sim`` (testbench ``dv/formal/cay_formal_sim_tb.sv``) drives
-all four wrappers for 5,000 cycles with random legal stimulus. It pulses reset
-in mid-traffic, and it turns each assumption into an assertion on the
-stimulus. The test fails if any SVA fires, or if any of these never happens:
-a marked pop, a flush of a non-empty FIFO, credits exhausted, a slot, a flip, a
-retire, a FLIP held behind a slot for 44 cycles, a set meeting a clear, an
-interrupt, AW and W taken in different cycles, and a write and a read held
-back by two waiting responses. The window's stimulus holds each AXI request
-until it is taken.
+all five wrappers for 5,000 cycles with random legal stimulus. The two
+engine proofs share one wrapper. The test pulses reset in mid-traffic, and it
+turns each assumption into an assertion on the stimulus. It fails if any SVA
+fires, or if any of these never happens: a marked pop, a flush of a non-empty
+FIFO, credits exhausted, a slot, a flip, a retire, a FLIP held behind a slot
+for 44 cycles, a set meeting a clear, an interrupt, AW and W taken in
+different cycles, a write and a read held back by two waiting responses, a
+full channel buffer, and a stalled buffer entry. The window's stimulus holds
+each AXI request until it is taken. The channel buffer runs at a width of 8
+bits with random enable, valid and ready, and its requests are not held,
+because the buffer does not need it.
+
+In the last run (``python3 dv/run_tests.py formal_sim --jobs 1``, the
+runner of ``make test``, at the test's fixed seed), ``formal_sim`` passed in
+53 s, of which 52 s was the build. It printed these counts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Count
+   * - Marked pops
+     - 454
+   * - Flushes of a non-empty FIFO
+     - 115
+   * - Cycles with all 64 credits out
+     - 2,607
+   * - Slot requests
+     - 93
+   * - Flips taken
+     - 38
+   * - Retires
+     - 38
+   * - FLIPs held behind a slot for 44 cycles
+     - 2
+   * - Cycles with a set meeting a clear
+     - 217
+   * - Cycles with ``irq_o`` high
+     - 4,114
+   * - Cycles with AW and W taken apart
+     - 2,426
+   * - Cycles with a write held back
+     - 337
+   * - Cycles with a read held back
+     - 587
+   * - Cycles with the channel buffer full
+     - 1,111
+   * - Cycles with a buffer entry stalled
+     - 1,755
 
 Note that Verilator 5.052 does not report a failure of a property whose
 antecedent spans several cycles and whose consequent is an ``||`` (for example

@@ -153,8 +153,9 @@ gate-level netlist of that build must pass.
        flight, drain under a long sink stall, retire, halt and discard, every
        invalid and range case, read-back capture
    * - ``formal_sim``
-     - The SVA form of the formal properties (``formal.rst``) under random
-       legal stimulus, with resets in mid-traffic
+     - The properties of the six formal proofs (*Formal proofs*), run as
+       SVA on their five wrappers under random legal stimulus, with resets
+       in mid-traffic
    * - ``acl_reg_access``
      - Identification, ENGINE, unmapped and read-only accesses, IRQ_ENABLE,
        STATUS write-one-to-clear against a hardware set, ``irq_o``
@@ -578,10 +579,13 @@ dropped, and ``acl_axi_fifo_full_pop`` checks that it is. Only the
 Formal and protocol models
 --------------------------
 
-``make formal`` runs the SymbiYosys proofs described in ``formal.rst``.
-``make model`` runs the Murphi models of the update protocol described in
-``protocol_model.rst``. ``make formal`` runs in CI, and ``make model`` does
-not.
+``make formal`` runs the six SymbiYosys proofs described in *Formal proofs*,
+all of them unbounded. In the last ``make formal`` run, on six cores shared
+with other work, all six passed in 96 s. The proofs run side by side, so
+the run lasts as long as ``cay_engine_epoch`` (96 s), and the channel buffer
+proof ``cay_axi_buffer`` is the shortest (6 s). ``make model`` runs the Murphi
+models of the update protocol described in *Update protocol models*. ``make
+formal`` runs in CI, and ``make model`` does not.
 
 Mutants
 -------
@@ -744,7 +748,8 @@ it, so they measure the wait more than the work.
      - ``make lint -j1``
    * - ``make formal``, one core
      - 746 s in ``.ci/run`` on two cores
-     - 126 s, of which 97 s in ``cay_engine_epoch``
+     - 126 s for the five proofs of that tree, of which 97 s in
+       ``cay_engine_epoch``
      - ``make formal FORMAL_JOBS=1``
 
 ``make elab`` was not changed. Its time goes to ``read_slang`` and ``proc``

@@ -120,7 +120,7 @@ Figures from `make test` are printed by the named test in its log under
 | Rule modifications and moves at 2,040 of 2,048 rules | no key misclassified | 79 modified, 102 moved, 19 rejected before writing (no free index keeps the order) | `make test`, `acl_rule_churn` |
 | Encoder example, maximum label length (basic, exclusive, adaptive) | 7, 6, 4 | 7, 6, 4 | `make test`, `host_model` |
 | Tests | all pass | 89 passed, 0 failed (2,025 s with 3 jobs on a shared machine) | `make test` |
-| Formal proofs | all pass | 5 of 5 unbounded proofs pass | `make formal` |
+| Formal proofs | all pass | 6 of 6 unbounded proofs pass (96 s, six at once on a shared machine) | `make formal` |
 | Coverage of the top-level and wrappers tests | 90 % of lines and branches, every cover point | 100.0 % lines (441 of 441), 99.3 % branches (272 of 274), every cover point hit | `make coverage` after `make test` |
 | Mutants | every one killed, at most two waived | 28 killed, 2 proved equivalent by eqy (M04, M21), none waived | `make mutants` |
 | AXI writes and reads per cycle, BREADY and RREADY high | one of each per cycle | 1.000 writes and 1.000 reads per cycle (64 of each in 64 cycles), each answered 2 cycles after acceptance | `make test`, `acl_axi_throughput` |
