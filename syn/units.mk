@@ -68,16 +68,20 @@ ifeq ($(DESIGN_NAME),cay_port_range)
 endif
 
 ifeq ($(DESIGN_NAME),cay_resolve)
-  # Full size: 2,048-bit hit vector, two 2048 x 39 action macros 166.6 um tall
-  # and sixteen 128 x 64 counter register files, 2,323 pins. The macros take
-  # about 11,300 um2 and set the height. Not laid out yet, so the die is an
-  # estimate. Every macro pin sits on the macro's left edge, so the halo keeps
-  # 6 um of routing beside it.
+  # Full size: 2,048-bit hit vector, two 2048 x 39 action macros and sixteen
+  # 128 x 64 counter register files, 2,323 pins. The action macros stand in
+  # columns at the left and right sides like those of the trie units, and
+  # their 166.6 um height with the margins sets the die height. The register
+  # files stand in two back-to-back pairs of columns of four, so three bands
+  # of logic lie between the columns. The width gives those bands about
+  # 5,600 um2 of cells at 45 %.
   export CORE_UTILIZATION =
-  export DIE_AREA = 0 0 200 200
-  export CORE_AREA = 1 1 199 199
+  export DIE_AREA = 0 0 200 192
+  export CORE_AREA = 1 1 199 191
   export PLACE_PINS_ARGS = $(CAY_SPREAD_PINS)
-  export MACRO_PLACE_HALO = 6 6
+  export MACRO_PLACEMENT_TCL = $(CAY_ROOT)/syn/macro_resolve.tcl
+  export CAY_MACRO_MARGIN = 12
+  export CAY_FILE_GAP = 8
   export MACRO_ROWS_HALO_X = 6
 endif
 
