@@ -57,9 +57,7 @@ Targets and checks
    * - Gate-level checks (``make gate-test``, ``make gate-reset``)
      - Passed on the ``small`` build only (one bank of 16 rules, 64 trie
        words per stage, 256 results, no source trie, ranges or counters).
-       ``make gate-reset`` passed on the current RTL. ``make gate-test`` has
-       not been run since the register window's AXI channels were
-       registered, and its last pass was on the RTL before that change.
+       ``make gate-reset`` and ``make gate-test`` passed on the current RTL.
        No netlist with the source trie, the ranges, the counters or the full
        sizes has been simulated. ``make gate-test`` runs one test,
        ``small_classify``, on a netlist in which every cell is replaced by
@@ -68,8 +66,8 @@ Targets and checks
        ``verification.rst``). The vendor models run only in the Icarus reset
        check, which watches the control outputs and sends no keys, and the
        Liberty functions were not compared with the vendor models cell by
-       cell. The test's build takes 26 minutes on two jobs of a shared
-       machine and 5.7 GB in Verilator. The preload of the top-level
+       cell. The test's build takes 5.7 GB in Verilator and 26 minutes to
+       two hours on two jobs of a shared machine. The preload of the top-level
        testbench writes the RTL's hierarchy, which a netlist lacks, so the
        gate-level build leaves it out (``CAY_TB_NETLIST``). Without that the
        gate-level build had failed since the preload was added. The 64-word

@@ -1506,8 +1506,10 @@ their logic function, which the Liberty files give directly. The X behaviour
 of the vendor models is checked by ``make gate-reset``. ``GATE_TB_LIST`` names
 another testbench file list when needed.
 
-The figures below were measured with two cores on a shared machine at a load
-average of 8 to 20, so wall times exceed CPU times.
+The figures below are from the current RTL. Synthesis and the reset check ran
+with two cores on a shared machine at a load average of 8 to 20. The
+functional netlist and the test ran at ``nice`` 5 beside a layout run with six
+threads, so wall times exceed CPU times by far.
 
 .. list-table:: Gate-level netlist of the ``small`` build
    :header-rows: 1
@@ -1516,26 +1518,26 @@ average of 8 to 20, so wall times exceed CPU times.
      - Value
      - Measured by
    * - Cells
-     - 348,049, of which 35,230 flops, 23 clock gate latches, 60
+     - 348,551, of which 35,395 flops, 23 clock gate latches, 60
        ``fakeram7_64x256`` macros (four per trie stage) and 4
        ``fakeram7_2048x39`` macros
      - ``make gate-reset`` (synthesis report)
    * - Synthesis
-     - 1,074 s, 529 s CPU, 0.42 GB, beside two layout runs
+     - 13 minutes on a shared machine
      - ``make gate-reset``
    * - Functional netlist (Yosys)
-     - 179 s, 1.8 GB
+     - 86 s, 1.8 GB
      - ``make gate-test``
    * - Verilator
-     - 586 s, 481 s CPU, 5.7 GB
+     - 5,390 s, 1,058 s CPU, 5.7 GB
      - ``make gate-test``
    * - C++ compile, two jobs at ``-O0``
-     - 981 s, 767 s CPU, 2.2 GB, beside ``.ci/run``
+     - 1,629 s, 862 s CPU, 3.1 GB
      - ``make gate-test``
    * - ``small_classify``
-     - passed at the seed of ``acl_small_classify`` in 79 s: 3,181 results
-       with 1,867 hits and no mismatch, 16 of them checked at exactly 44
-       cycles
+     - passed at the seed of ``acl_small_classify`` in 165 s (62 s CPU):
+       3,008 results with 1,792 hits and no mismatch, 7 of them checked at
+       exactly 44 cycles
      - ``make gate-test``
    * - Icarus build and run
      - 187 s and 275 s, 3.6 GB

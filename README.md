@@ -195,9 +195,9 @@ is in the gate-level section of `doc/verification.rst`:
 
 | Check | Result | Measured by |
 |-------|--------|-------------|
-| Synthesis, current RTL | 348,551 cells and 64 x 256 trie macros, 13 minutes on a shared machine | `make gate-reset` |
+| Synthesis, current RTL | 348,551 cells, of which 35,395 flops, 23 clock gate latches, 60 `fakeram7_64x256` and 4 `fakeram7_2048x39` macros, 13 minutes on a shared machine | `make gate-reset` |
 | Reset from X in Icarus with the ASAP7 cell models, current RTL | passed: every control output known in reset and in the 400 cycles after it, `key_ready_o` rising 2 cycles after reset | `make gate-reset` |
-| `small_classify` under Verilator, each cell replaced by its Liberty function | not run on the registered AXI window; passed on the RTL before it (3,181 results with no mismatch in 79 s, after a 26-minute build on a shared machine) | `make gate-test` |
+| `small_classify` under Verilator, each cell replaced by its Liberty function, current RTL | passed: 3,008 results with 1,792 hits and no mismatch, 7 of them checked at exactly 44 cycles, in 165 s after a build of 2 hours 6 minutes beside a layout run | `make gate-test` |
 
 Release 1.0 is not claimed.
 
