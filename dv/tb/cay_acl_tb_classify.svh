@@ -922,6 +922,7 @@
       "small_classify": test_small_classify();
       default: begin
         if (name.substr(0, 3) == "axi_") run_axi_test(name);
+        else if (name.substr(0, 4) == "spec_") run_spec_test(name);
         else run_churn_test(name);
       end
     endcase

@@ -150,8 +150,30 @@ class cay_rule_set;
   // Extra referenced prefixes per direction
   cay_prefix_t extra_prefixes[2][$];
 
+  // Class table, modelled only with classes_on
+  bit classes_on;
+  cay_acl_pkg::cay_class_entry_t classes[cay_acl_pkg::ClassCount];
+  logic [cay_acl_pkg::BankCount-1:0] default_mask;
+
+  function new();
+    classes_on = 1'b0;
+    foreach (classes[k]) classes[k] = '0;
+    default_mask = '1;
+  endfunction
+
   function bit has(int unsigned index);
     return rules[index] != null && rules[index].valid;
+  endfunction
+
+  // Bank mask of a key
+  function logic [cay_acl_pkg::BankCount-1:0] bank_mask(cay_acl_pkg::cay_key_t key);
+    if (!classes_on) return '1;
+    foreach (classes[k]) begin
+      if (classes[k].valid && ((key.vrf ^ classes[k].vrf_value) & classes[k].vrf_care) == 0 &&
+          ((key.next_hdr ^ classes[k].next_hdr_value) & classes[k].next_hdr_care) == 0)
+        return classes[k].bank_mask;
+    end
+    return default_mask;
   endfunction
 
   function cay_rule_set clone();
@@ -159,6 +181,9 @@ class cay_rule_set;
     s.default_action = default_action;
     s.extra_prefixes[0] = extra_prefixes[0];
     s.extra_prefixes[1] = extra_prefixes[1];
+    s.classes_on = classes_on;
+    s.classes = classes;
+    s.default_mask = default_mask;
     for (int i = 0; i < cay_acl_pkg::RuleCount; i++) begin
       if (rules[i] != null) s.rules[i] = rules[i].clone();
     end
@@ -175,12 +200,15 @@ endclass
 class cay_ref_model;
   function cay_acl_pkg::cay_result_t predict(cay_rule_set set, cay_acl_pkg::cay_key_t key, bit epoch);
     cay_acl_pkg::cay_result_t r;
+    logic [cay_acl_pkg::BankCount-1:0] mask;
     r.tag    = key.tag;
     r.hit    = 1'b0;
     r.rule   = '0;
     r.action = set.default_action;
     r.epoch  = epoch;
+    mask     = set.bank_mask(key);
     for (int i = 0; i < cay_acl_pkg::RuleCount; i++) begin
+      if (!mask[i/cay_acl_pkg::BankEntries]) continue;
       if (set.rules[i] != null && set.rules[i].matches_key(key)) begin
         r.hit    = 1'b1;
         r.rule   = cay_acl_pkg::RuleIndexWidth'(i);
