@@ -301,6 +301,265 @@ gate-level netlist of that build must pass.
      - IRQ_ENABLE and an action written with WSTRB 0x0, 0x1, 0x6, 0x8, 0xE
        and 0xF and AWPROT and ARPROT at six values, each read back whole
 
+Interface rules and their tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table below lists each rule of the interface specification that you can
+observe at the ports, with the top-level tests that check it. A unit test is
+named only where no top-level test checks the rule. A rule is checked exactly
+when the value or cycle seen is compared with the one the specification gives,
+and loosely when only a bound, a sample or a side effect is compared. The
+``acl_spec_*`` tests cover the rules that were unchecked or checked loosely.
+Each runs in the default build and, with the suffix ``_min``, in the smallest
+build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Rule (specification section)
+     - Tests
+     - Check
+   * - ID, VERSION, BUILD, register reset values, IRQ_ENABLE width
+       (Registers)
+     - ``acl_reg_access``
+     - Exact
+   * - Table reset values: class entries, default masks, ranges, default
+       action, roots, rule valid bits, counters (Tables, Counters)
+     - ``acl_spec_reset_values``. ``acl_cmd_errors`` reads every present
+       table but does not compare the data
+     - Exact
+   * - Reset in mid-traffic: outputs low, epoch 0, ENGINE, STATUS,
+       FIFO_FREE, default action (Reset)
+     - ``acl_reset_traffic``, ``acl_axi_reset``
+     - Exact
+   * - Reset in mid-traffic: tables, counters, IRQ_ENABLE, LOOKUPS, BANKS,
+       READBACK and the staging buffer (Reset)
+     - ``acl_spec_reset_values``
+     - Exact
+   * - First key and AXI transfer 2,049 cycles (2 without counters) after
+       reset is released (Handshakes and latency)
+     - ``acl_axi_reset``, ``acl_first_keys``
+     - Exact
+   * - Latency of 44 cycles, results in key order, none lost or duplicated
+     - Scoreboard of every top-level test
+     - Exact
+   * - Result-queue credits: 64 keys under a stalled sink, ``key_ready_o``
+       high exactly while a credit is left, a returned credit used in the
+       next cycle (Handshakes and latency, Where requests meet)
+     - ``acl_spec_credits``. The other tests only show that no result is
+       lost
+     - Exact
+   * - One key per cycle without updates, 0.98 with one write every 64
+       cycles
+     - ``acl_throughput``
+     - Exact, bound
+   * - Slot in cycle c + 3, one cycle per WRITE or READ, none for DATA, FLIP
+       and discarded commands, slots at least 44 cycles apart (Commands)
+     - ``acl_spec_slot_timing``. ``acl_throughput`` checks only the rate and
+       ``acl_slot_adjacent`` finds a slot without its cycle
+     - Exact, fails
+   * - Keys before a slot see the old entry and keys after it the new one
+       (Where requests meet)
+     - ``acl_slot_adjacent``, ``acl_counters``
+     - Exact
+   * - Command codes, invalid and range errors, absent tables, halt and
+       discard, recovery (Errors)
+     - ``acl_cmd_errors``, ``acl_axi_recovery_held``
+     - Exact
+   * - Invalid checked before range, FLIP with clear, reserved CMD bits and
+       the table and index of FLIP ignored (Commands, Errors)
+     - ``acl_spec_cmd_decode``
+     - Exact
+   * - STATUS write-one-to-clear, a set winning over a clear, the flush only
+       on a set command error, ``irq_o`` (Registers)
+     - ``acl_reg_access``, ``acl_axi_status_no_flush``,
+       ``acl_axi_status_clear``, ``acl_axi_random``
+     - Exact
+   * - FIFO_FREE, overflow with SLVERR, a push beside a pop from a full FIFO
+     - ``acl_axi_fifo_full``, ``acl_axi_fifo_full_pop``, ``acl_axi_random``
+     - Exact
+   * - READBACK capture, read-back valid cleared by a READ push and at a
+       meet with a capture
+     - ``acl_axi_readback_meet``, ``acl_axi_readback_poll_held``,
+       ``acl_axi_readback_pair_held``
+     - Exact
+   * - Read-back valid cleared by a READ dropped at a full FIFO and never
+       set by a discarded READ, READBACK zero-extended (Registers, Commands)
+     - ``acl_spec_cmd_decode``. The register model of ``acl_axi_random``
+       covers the dropped READ only
+     - Exact
+   * - Staging buffer kept after a WRITE, only its low bits written, cleared
+       by a flush and by reset (Commands)
+     - ``acl_spec_cmd_decode``, ``acl_spec_reset_values``, ``acl_cmd_errors``
+       (flush)
+     - Exact
+   * - AXI buffers and response timing, SLVERR for unmapped, unaligned and
+       read-only addresses, WSTRB and PROT ignored, a read beside a write
+       (AXI4-Lite behaviour)
+     - ``acl_axi_*``
+     - Exact in every cycle
+   * - FLIP, drain and retire copy of the flop tables, FLIP behind slots in
+       flight (Epochs)
+     - ``acl_flip_traffic``, ``acl_flip_stall``, ``acl_flip_behind_write``,
+       ``acl_spec_classes``
+     - Exact
+   * - Drain within 44 + 64 + 1 cycles once the sink is ready (Drain bound)
+     - ``acl_flip_stall``
+     - Bound, with 4 cycles for the ENGINE polling
+   * - Both epoch bits of RULE_VALID, their retire copy, RULE and RULE_VALID
+       writes changing only the next epoch (Rule, Epochs)
+     - ``acl_spec_epoch_bits``. The preload reads only rules whose two bits
+       are equal
+     - Exact
+   * - A result entry not valid in the key's epoch gives length 0 and an
+       epoch fault, a root with its valid bit clear gives neither (Trie
+       structure)
+     - ``acl_spec_epoch_bits``, ``trie_unit``. ``acl_reg_access`` covers a
+       node not valid in the key's epoch
+     - Exact
+   * - Lowest matching class entry, invalid entries, default mask, a
+       disabled bank reporting no match, the class table of the key's epoch
+       (Classification)
+     - ``acl_spec_classes``, with the class table in the reference model.
+       ``frontend_unit`` and ``match_unit`` check it below the top
+     - Exact
+   * - LOOKUPS and BANKS, keys whose mask is zero included (Registers)
+     - ``acl_spec_classes``, ``acl_spec_reset_values``, ``acl_first_keys``,
+       ``acl_small_classify``. ``acl_banks`` bounds BANKS only
+     - Exact
+   * - Port ranges, bounds 0 and 65535, lo above hi (Classification)
+     - ``acl_corners``
+     - Exact
+   * - Range reset value, range i matching port 0 only (Ranges and default
+       action)
+     - ``acl_spec_reset_values``
+     - Exact
+   * - Counters, READ-clear at the slot, clear before an index is reused
+       (Counters)
+     - ``acl_counters``
+     - Exact
+   * - Default action of the key's epoch (Classification)
+     - Scoreboard, ``acl_flip_traffic``
+     - Exact
+   * - A cared label bit beyond the key's label length never matches
+       (Search key)
+     - ``acl_corners``, ``match_unit``
+     - Exact
+   * - Absent rules and banks of the reduced sizes (Build parameters)
+     - ``acl_small_classify``
+     - Exact
+
+These rules are still not checked at the ports:
+
+* LOOKUPS and BANKS wrapping at 2^32, which takes 2^32 keys.
+* A key accepted in the cycle of the flip taking the old epoch. The flip cycle
+  cannot be seen at the ports, so the scoreboard accepts either epoch from the
+  FLIP's acceptance until ENGINE shows the new epoch, and then only forward.
+* A rule that cares on two range bits of one field, or overlapping ranges,
+  because the host model gives each rule at most one range per field.
+* The drain bound to the cycle.
+
+.. list-table:: ``acl_spec_*`` tests
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Checks
+   * - ``acl_spec_credits``
+     - With the sink stalled from an empty pipeline and a key offered in
+       every cycle, exactly 64 keys are accepted. Then 24 single result
+       handshakes must each let exactly one key in, in the next cycle. With
+       the sink ready and the queue full, a key must be accepted in every
+       cycle of 2,000, and with the sink ready in 50 %, 10 % and 90 % of
+       cycles, ``key_ready_o`` must be high in exactly the cycles that start
+       with fewer than 64 keys between their key and result handshakes
+   * - ``acl_spec_slot_timing``
+     - With keys in every cycle and the sink ready, ``key_ready_o`` must be
+       low only in cycle c + 3 after a WRITE of ACTION and RULE_VALID, a READ
+       of ACTION and DEFAULT_MASK, and a READ-clear of COUNTER, each accepted
+       in cycle c with the engine idle. DATA writes, FLIP, an invalid opcode,
+       a WRITE behind it, an index out of range and a READ of RULE must take
+       no slot. Four WRITEs and two READs pushed back to back must take six
+       cycles at least 44 apart, and their data must read back. The window's
+       timing is checked in every cycle as in the ``acl_axi_*`` tests
+   * - ``acl_spec_classes``
+     - Six rules in banks 0, 1, 2, 3, 4 and 8, and a class table with an
+       invalid catch-all entry ahead of the others, an entry shadowed by a
+       lower one, a zero mask, a VRF and next-header range and a default mask.
+       Keys are spread over the classes with random gaps and 70 % sink ready.
+       The table is changed in the next epoch and flipped under traffic, and
+       then flipped back. Every result is checked against the reference model
+       with the class table of its epoch, and LOOKUPS and BANKS must equal
+       the key count and the sum of enabled banks
+   * - ``acl_spec_reset_values``
+     - Every entry of the flop tables, the roots in all 33 words, and the
+       rule valid bits and counters of the programmed and edge indices are
+       read after power-up. Keys must see every bank enabled. Every table is
+       then programmed and flipped, keys hit the rules, READBACK, IRQ_ENABLE,
+       STATUS and the staging buffer are left set, and reset is asserted in
+       mid-traffic. The same reads must return reset values again, as must
+       LOOKUPS, BANKS, READBACK and a WRITE with no DATA. In the default
+       build, rules on range bits that were never written must match port 0
+       only
+   * - ``acl_spec_cmd_decode``
+     - A WRITE and a READ with CMD bits 15:9 set, a FLIP with table 31, index
+       0xFFFF and those bits set, and a FLIP with clear. Eleven commands
+       that are both invalid and out of range, and six more on absent tables
+       in the smallest build, must set only invalid command. A READ discarded behind an error
+       and a READ dropped at a full FIFO must leave read-back valid clear and
+       READBACK unchanged. The staging buffer must keep its words across
+       WRITEs, and a root, a default mask, a class entry and an action written
+       from one full staging buffer must read back as their own low bits with
+       READBACK zero above them
+   * - ``acl_spec_epoch_bits``
+     - RULE_VALID read after a RULE write in the next epoch, after a FLIP,
+       after RULE_VALID writes of 0, 0xFFFFFFFE and 1, after a RULE rewrite
+       with valid clear and after the next FLIP, with keys checked at each
+       step. Keys of epoch 1 reaching a result entry valid in epoch 0 only
+       must get length 0 and set epoch fault, and keys outside the prefix must
+       not. Once the entry is valid, its rule must hit. A root with its valid
+       bit clear and internal bits set must give length 0 and no fault
+
+.. list-table:: ``acl_spec_*`` results (``python3 dv/run_tests.py acl_spec --jobs 1``)
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Test
+     - Default build
+     - Smallest build
+     - Figures
+   * - ``acl_spec_credits``
+     - Pass, 16,600 cycles, 10.9 s
+     - Pass, 14,600 cycles, 7.4 s
+     - 64 keys under the stall, 24 of 24 credits used in the next cycle,
+       the credit rule held in 14,549 cycles
+   * - ``acl_spec_slot_timing``
+     - Fails, 4,600 cycles, 4.1 s
+     - Fails, 2,500 cycles, 2.0 s
+     - Slot in cycle c + 5 (known issues), 46 cycles between slots
+   * - ``acl_spec_classes``
+     - Pass, 18,000 cycles, 8.2 s
+     - Pass, 16,000 cycles, 7.3 s
+     - 10,212 results checked in the default build, LOOKUPS and BANKS
+       exact
+   * - ``acl_spec_reset_values``
+     - Pass, 20,900 cycles, 9.2 s
+     - Pass, 9,100 cycles, 4.5 s
+     -
+   * - ``acl_spec_cmd_decode``
+     - Pass, 4,200 cycles, 2.8 s
+     - Pass, 2,300 cycles, 1.3 s
+     -
+   * - ``acl_spec_epoch_bits``
+     - Pass, 4,000 cycles, 2.3 s
+     - Pass, 2,000 cycles, 1.7 s
+     -
+
+Times are the processor time of the simulation that Verilator reports. The
+machine was shared with a layout run, and the wall-clock time of one test
+reached 108 s.
+
 Reduced build test
 ------------------
 
