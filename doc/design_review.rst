@@ -279,8 +279,8 @@ registers. Each of the five channels has a two-entry buffer with a registered
 ready, and a write or read executes in the cycle after it is accepted, unless
 two responses wait. Decode, the FIFO push, SLVERR, the STATUS clear and its
 flush act on the executing write, so every output of the window to the engine
-comes from the window's flops. Key latency, slot timing and the register map
-are unchanged. The change was reviewed from the requirements and the changed
+comes from the window's flops. Key latency and the register map are
+unchanged. The change was reviewed from the requirements and the changed
 specification only.
 
 .. list-table::
@@ -343,3 +343,16 @@ specification only.
      - The next READ is pushed only after the data of the READBACK reads has
        returned.
      - ``acl_axi_readback_pair_held``
+   * - R30
+     - The Commands section of the interface specification placed the slot
+       of a WRITE or READ accepted in cycle c, from an idle engine, in cycle
+       c + 3. The count left out the FIFO's head register and the front
+       end's planned ready, and ``acl_spec_slot_timing`` found the slot in
+       cycle c + 5 in both builds.
+     - minor
+     - The specification was corrected to c + 5, with each cycle named. No
+       requirement sets the slot's distance from the AXI write, and each
+       register on the way has its own reason (the registered AXI channels,
+       the head register that keeps the FIFO's read mux out of the engine's
+       decode, the planned key ready).
+     - ``acl_spec_slot_timing``, ``acl_spec_slot_timing_min``

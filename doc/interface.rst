@@ -605,10 +605,12 @@ the next epoch at the time of its slot, which is always the epoch the host
 intended, because FLIP waits for every slot.
 
 A slot is one cycle in which no key is accepted. The engine asks for a slot
-when it starts a WRITE or READ, and the slot follows one cycle later. The
-engine can take an entry from the cycle after its push, so a WRITE or READ
-accepted in cycle c, with the FIFO empty, the engine idle and no slot held,
-has its slot in cycle c + 3. The
+when it starts a WRITE or READ, and the slot follows one cycle later. A WRITE
+or READ accepted in cycle c, with the FIFO empty, the engine idle and no slot
+held, has its slot in cycle c + 5. It executes and enters the FIFO in
+cycle c + 1, reaches the FIFO's head register in cycle c + 3 and starts in
+the engine in that cycle. The slot request is registered, and the front end
+plans ``key_ready_o`` one cycle ahead, so the slot falls in cycle c + 5. The
 write or read happens as the slot passes the table inside the pipeline, so it
 takes effect exactly between the key accepted before the slot and the key
 accepted after it. The engine holds the slot's target and data for 44 cycles,

@@ -121,17 +121,6 @@ Targets and checks
        work (``make mutants``) M14 took 402 s against 65 s to 120 s for the
        other ``cay_match_tb`` mutants, and M22 and M26 took 647 s and 395 s
        against 145 s to 201 s for the other ``cay_trie_tb`` mutants.
-   * - Slot cycle of a command (``acl_spec_slot_timing``,
-       ``acl_spec_slot_timing_min``)
-     - Fails in both builds. The specification places the slot of a WRITE
-       or READ accepted in cycle c, with the FIFO empty, the engine idle and
-       no slot held, in cycle c + 3. The RTL holds ``key_ready_o`` low in
-       cycle c + 5 for WRITE and READ alike, while the window executes the
-       write in cycle c + 1 as specified, so the two extra cycles lie between
-       the FIFO push and the slot. Every other part of the test passes: one
-       cycle per slot, no slot for DATA, FLIP or a discarded command, and
-       slots of back-to-back commands 46 cycles apart. Either the RTL or the
-       cycle count of the specification must change.
    * - Whole-block drain bound
      - The drain bound of 44 + 64 + 1 cycles is checked in simulation
        (``acl_flip_stall``) and in the protocol model, but the formal proof

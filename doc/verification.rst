@@ -355,11 +355,11 @@ build.
        cycles
      - ``acl_throughput``
      - Exact, bound
-   * - Slot in cycle c + 3, one cycle per WRITE or READ, none for DATA, FLIP
+   * - Slot in cycle c + 5, one cycle per WRITE or READ, none for DATA, FLIP
        and discarded commands, slots at least 44 cycles apart (Commands)
      - ``acl_spec_slot_timing``. ``acl_throughput`` checks only the rate and
        ``acl_slot_adjacent`` finds a slot without its cycle
-     - Exact, fails
+     - Exact
    * - Keys before a slot see the old entry and keys after it the new one
        (Where requests meet)
      - ``acl_slot_adjacent``, ``acl_counters``
@@ -477,7 +477,7 @@ These rules are still not checked at the ports:
        with fewer than 64 keys between their key and result handshakes
    * - ``acl_spec_slot_timing``
      - With keys in every cycle and the sink ready, ``key_ready_o`` must be
-       low only in cycle c + 3 after a WRITE of ACTION and RULE_VALID, a READ
+       low only in cycle c + 5 after a WRITE of ACTION and RULE_VALID, a READ
        of ACTION and DEFAULT_MASK, and a READ-clear of COUNTER, each accepted
        in cycle c with the engine idle. DATA writes, FLIP, an invalid opcode,
        a WRITE behind it, an index out of range and a READ of RULE must take
@@ -536,9 +536,11 @@ These rules are still not checked at the ports:
      - 64 keys under the stall, 24 of 24 credits used in the next cycle,
        the credit rule held in 14,549 cycles
    * - ``acl_spec_slot_timing``
-     - Fails, 4,600 cycles, 4.1 s
-     - Fails, 2,500 cycles, 2.0 s
-     - Slot in cycle c + 5 (known issues), 46 cycles between slots
+     - Pass, 4,600 cycles, 3.6 s
+     - Pass, 2,500 cycles, 2.6 s
+     - Slot in cycle c + 5 for every probed command, 46 cycles between
+       slots. The specification said c + 3 until this test failed on it
+       (design review R30)
    * - ``acl_spec_classes``
      - Pass, 18,000 cycles, 8.2 s
      - Pass, 16,000 cycles, 7.3 s

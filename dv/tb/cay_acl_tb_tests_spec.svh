@@ -257,8 +257,8 @@
                    write_exec_cycle.exists(id) ? write_exec_cycle[id] - taken : 0,
                    spec_ready_low.size() == 0 ? " no cycle" : seen));
     if (expect_slot)
-      check(spec_ready_low.size() == 1 && spec_ready_low[0] == taken + 3,
-            $sformatf("%s: key_ready_o low in%s, expected one slot in cycle c+3", what,
+      check(spec_ready_low.size() == 1 && spec_ready_low[0] == taken + 5,
+            $sformatf("%s: key_ready_o low in%s, expected one slot in cycle c+5", what,
                       spec_ready_low.size() == 0 ? " no cycle" : seen));
     else
       check(spec_ready_low.size() == 0,
@@ -289,7 +289,7 @@
     wait_cycles(100);
 
     // Probe the slot commands
-    note("one slot per WRITE and READ, in cycle c+3 from an idle engine");
+    note("one slot per WRITE and READ, in cycle c+5 from an idle engine");
     q.delete();
     push_write(q, TableAction, 30, StagingBits'(64'h5107_0000_0000_0030), ActionImageBits);
     void'(q.pop_back());
