@@ -30,16 +30,13 @@ Targets and checks
        columns. The margin must be checked again on a routed full-size
        stage.
    * - Layout (``make pnr``)
-     - Missed. On the current RTL seven units pass: the rule bank (8
+     - Missed. On the current RTL eight units pass: the rule bank (8
        entries), the trie stage (64 words), the port range encoder, the key
        front end, the update engine, the register window with its registered
-       AXI channels and the trie result table (2,048 entries, at the second
-       attempt, with hold repaired at a 50 ps margin). The trie root, run once
-       on the current RTL beside a CI run, was stopped in its first detailed
-       routing pass at 14.4 GB with 5,467 violations at 80 %, with no global
-       routing overflow and no negative slack after clock tree synthesis. The
-       resolve has never been laid out. Figures are in the layout section of
-       ``verification.rst``.
+       AXI channels, the trie result table (2,048 entries, at the second
+       attempt, with hold repaired at a 50 ps margin) and the trie root (at
+       the second attempt, 15.3 GB). The resolve has not been laid out.
+       Figures are in the layout section of ``verification.rst``.
    * - Trie stage at 256 words
      - Missed after three attempts on the RTL before the port change
        (``make pnr-cay_trie_stage`` with ``Words 256``). The last, on a 230 x
@@ -52,8 +49,10 @@ Targets and checks
        whole die sit in the router's region query, so the pin-sized dies of
        the earlier runs (8 % to 28 % utilization) needed several GB more than
        their cells. The 64-word trie stage still peaks at 10.3 GB on its
-       144 um die (``make pnr-cay_trie_stage``), which its 2,601 pins set, so
-       two such runs cannot share the machine with other work.
+       144 um die (``make pnr-cay_trie_stage``) and the trie root at 15.3 GB
+       on its 140 um die (``make pnr-cay_trie_root``), both set by their
+       2,500 to 2,600 pins, so no second job of any size can share the
+       machine with the trie root's detailed routing.
    * - Gate-level checks (``make gate-test``, ``make gate-reset``)
      - Passed on the ``small`` build only (one bank of 16 rules, 64 trie
        words per stage, 256 results, no source trie, ranges or counters).

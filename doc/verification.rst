@@ -1627,9 +1627,17 @@ at WC / BC), from the routed design where a run finished and otherwise after
 clock tree synthesis from ``cay_cts_corners.rpt``. Cells are counted after
 detailed placement. Run times are wall times on a shared machine. The rule
 bank, the trie stage, the port range encoder, the key front end, the update
-engine, the register window and the trie result table were run on the
-current RTL with 6 or 8 threads (``PNR_CORES=8``), beside
-the tests and full-size synthesis. The trie root was run on the current RTL but stopped unfinished.
+engine, the register window, the trie result table and the trie root were
+run on the current RTL with 6 or 8 threads (``PNR_CORES``), beside the tests
+and full-size synthesis.
+
+Linux gives each login session its own scheduler group (autogroup) and shares
+the cores between groups before ``nice`` counts. A layout started from one
+session and builds started from three others therefore got about 1.1 of six
+cores, whatever their ``nice`` values. Setting the other groups to nice 19
+(``echo 19 > /proc/<pid>/autogroup``) gave the layout's detailed routing 4.6
+cores. The first detailed routing pass of the trie root took 42 minutes, most
+of it before that setting.
 
 .. list-table:: Layout results
    :header-rows: 1
@@ -1679,13 +1687,15 @@ the tests and full-size synthesis. The trie root was run on the current RTL but 
        routed, passed
      - 72 min with 8 threads, 8.3 GB
    * - ``cay_trie_root``
-     - full, 140 x 140 um
-     - 39,926
-     - 451.3 / 887.5
-     - 11.1 / 19.2
+     - full, 140 x 140 um (25 %, set by 2,504 pins)
+     - 42,226
+     - 484.7 / 889.6 (routed)
+     - 26.2 / 30.2 (routed)
      - 0
-     - stopped at 80 % of the first pass with 5,467 violations
-     - 49 min with 6 threads beside a two-core CI run, 14.4 GB
+     - 0 violations after seven passes (10,025, 1,120, 673, 29, 1, 1, 0),
+       40,915 nets routed, passed at the second attempt. The first, beside
+       a two-core CI run, was stopped at 80 % of the first pass
+     - 149 min with 6 threads (detailed routing 96 min), 15.3 GB
    * - ``cay_trie_result``
      - 2,048 entries, 92 x 192 um (41 % with the macros)
      - 5,088 and 2 macros

@@ -173,9 +173,9 @@ row select differs. A rule bank is laid out with 8 of its 128 entries, which
 are all alike. Each unit's ports carry only what it uses, and each die is
 sized for its cells at about 40 % to 50 % utilization unless its pins need
 more edge (layout section of `doc/verification.rst`). On the current RTL
-seven units pass: the rule bank, the trie stage, the port range encoder, the
-key front end, the update engine, the register window and the trie result
-table. Those runs had 6 or 8 threads, beside tests and synthesis:
+eight units pass: the rule bank, the trie stage, the port range encoder, the
+key front end, the update engine, the register window, the trie result table
+and the trie root. Those runs had 6 or 8 threads, beside tests and synthesis:
 
 | Unit | Size | Result | Measured by |
 |------|------|--------|-------------|
@@ -185,7 +185,7 @@ table. Those runs had 6 or 8 threads, beside tests and synthesis:
 | `cay_port_range` | full size, 147 pins, 11,596 cells, 1,350 um2 at 48 % | passed: 11,033 nets routed, none unrouted, no overflow, 0 DRC; setup +611.2 ps (WC), +635.8 ps (BC); hold +39.2 ps (WC), +30.3 ps (BC); recovery +1,194.7 ps and removal +47.5 ps (WC); 34 minutes, 5.2 GB | `make pnr-cay_port_range PNR_CORES=8` |
 | `cay_key_frontend` | full size, 875 pins, 30,090 cells, 4,127 um2 at 51 % | passed: 29,033 nets routed, none unrouted, no overflow, 0 DRC; setup +625.0 ps (WC), +642.9 ps (BC); hold +27.2 ps (WC), +18.3 ps (BC); recovery +1,069.9 ps and removal +21.4 ps (WC); 72 minutes, 10.1 GB | `make pnr-cay_key_frontend PNR_CORES=8` |
 | `cay_update_engine` | full size, 1,125 pins, 68 um die (set by the pins), 8,481 cells, 956 um2 at 22 % | passed: 7,745 nets routed, none unrouted, no overflow, 0 DRC; setup +853.5 ps (WC), +1,125.2 ps (BC); hold +50.1 ps (WC), +46.9 ps (BC); recovery +1,241.9 ps and removal +39.4 ps (WC); 25 minutes, 5.0 GB | `make pnr-cay_update_engine PNR_CORES=8` |
-| `cay_trie_root` | full size, 2,504 pins, 140 um die, 39,926 cells | not finished on the current RTL: stopped in the first detailed routing pass at 80 % with 5,467 violations and 14.4 GB, 49 minutes after the start, with 6 threads on six cores beside a two-core CI run; no global routing overflow; after clock tree synthesis setup +451.3 ps (WC), +887.5 ps (BC), hold +11.1 ps (WC), +19.2 ps (BC) | `make pnr-cay_trie_root PNR_CORES=6` |
+| `cay_trie_root` | full size, 2,504 pins, 140 um square die (set by the pins), 42,226 cells, 4,704 um2 at 25 % | passed at the second attempt: 40,915 nets routed, none unrouted, no overflow, 0 DRC after seven passes (10,025 after the first); setup +484.7 ps (WC), +889.6 ps (BC); hold +26.2 ps (WC), +30.2 ps (BC); recovery +1,126.4 ps and removal +46.2 ps (WC); 149 minutes with 6 threads, detailed routing 96 minutes, 15.3 GB. The first attempt, beside a two-core CI run, was stopped at 80 % of the first detailed routing pass | `make pnr-cay_trie_root PNR_CORES=6` |
 | `cay_trie_result` | 2,048 of 16,384 entries, 236 pins, 2 macros, 92 x 192 um die, 5,088 cells, 6,997 um2 at 41 % | passed at the second attempt, with hold repaired at a 50 ps margin: 1,233 nets routed, none unrouted, no overflow, 0 DRC; setup +882.6 ps (WC), +1,330.8 ps (BC); hold +37.2 ps (WC), +23.9 ps (BC); recovery +1,619.0 ps and removal +75.9 ps (WC); 17 minutes with 6 threads beside another layout, 3.8 GB. The first attempt, with no margin, missed hold by 28.9 ps (WC) and 8.0 ps (BC) from the slot data inputs to the macro write data pins | `make pnr-cay_trie_result PNR_CORES=6` |
 | `cay_resolve` | full size, 2,323 pins, 18 macros | never run | `make pnr-cay_resolve` |
 
