@@ -78,15 +78,15 @@ VERILATOR_FLAGS = [
 # Compile the model at -O1, because -O2 takes far longer on the testbench
 # classes and runs the tests about as fast. Code that runs once (the __Slow
 # files) stays at -O0, and so do two kinds of long function in the fast files:
-# a coroutine of more than LONG_FUNCTION lines, in practice the top-level test
-# sequences that Verilator inlines into one coroutine waiting for clocks, and
-# a function of more than ONCE_FUNCTION lines in which at least ONCE_SHARE of
-# the lines name the preload, which runs once per test. An optimize attribute
-# on the test coroutine made gcc take longer than -O1, so these functions are
-# moved into a __Slow file of their own and the rest of their file stays at
-# -O1.
+# a coroutine of more than LONG_FUNCTION lines, in practice a test sequence
+# that Verilator inlines into the coroutines of an initial block and that
+# spends its time waiting for clocks, and a function of more than
+# ONCE_FUNCTION lines in which at least ONCE_SHARE of the lines name the
+# preload, which runs once per test. An optimize attribute on the top-level
+# test coroutine made gcc take longer than -O1, so these functions are moved
+# into a __Slow file of their own and the rest of their file stays at -O1.
 DEFAULT_OPT = 1
-LONG_FUNCTION = 20000
+LONG_FUNCTION = 5000
 
 # The small build serves one test of a few seconds, so all of its C++ is
 # compiled at -O0, which saves about a quarter of its compile time
@@ -372,9 +372,13 @@ class Build:
         start = time.monotonic()
         code, self.timed_out = run_logged(self.command, self.log_path, BUILD_TIMEOUT)
         if code == 0 and not self.timed_out:
-            moved = split_rarely_run(self.out, self.top)
+            try:
+                moved = " ".join(split_rarely_run(self.out, self.top)) or "nothing"
+            except ValueError as error:
+                moved = f"nothing, failed: {error}"
+                code = 1
             with open(self.log_path, "a") as log:
-                log.write(f"\nmoved to -O0: {' '.join(moved) or 'nothing'}\n")
+                log.write(f"\nmoved to -O0: {moved}\n")
         self.verilate_seconds = time.monotonic() - start
         if code != 0 or self.timed_out:
             self.release()
@@ -416,7 +420,10 @@ def split_rarely_run(out, top):
         number = 0
         while number < len(lines):
             if FUNCTION_START.match(lines[number]):
-                end = lines.index("}\n", number) + 1
+                try:
+                    end = lines.index("}\n", number) + 1
+                except ValueError:
+                    raise ValueError(f"{path.name}:{number + 1}: function without an end") from None
                 spans.append((number, end))
                 number = end
             else:
