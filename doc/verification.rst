@@ -865,9 +865,8 @@ no testbench of its own, and ``formal_sim`` lets M11 pass, so M11 runs against
 Before any mutant is built, ``dv/mutants/run.py`` checks that the line given in
 the table still holds the row's old text, and it fails the row loudly when it
 does not, because the fault would otherwise land on a different statement. It
-then builds every testbench that the table names once, unmutated, in
-``build/mutants/reference``, and runs the named tests there. A mutant whose
-test fails without the fault is reported as such and not as a kill.
+then runs every test that the table names once on the unmutated tree. A mutant
+whose test fails without the fault is reported as such and not as a kill.
 
 In the last ``make mutants`` run, 28 of the 30 were killed and the other two
 (M04 and M21, reset values of flops that reach no output) were proved
@@ -912,6 +911,11 @@ finished build, and a lock beside the build folder keeps two runners from
 building one testbench at once. A runner that finds a current stamp reuses
 the build, and one that finds the lock held waits for it without holding one
 of its job slots, so that a waiting test never keeps a core from a build.
+The lock is released when the compile ends, so another runner with other
+settings can rebuild a testbench while tests of the first runner still use
+it. Every test therefore checks, before it starts and after it ends, that the
+binary is still the one that its runner built or reused (same inode, size and
+time), and it fails with ``was rebuilt by another runner`` when it is not.
 Every child stays in the runner's session, so that the ``nice`` value of the
 lower-priority steps still counts against ``make test``. ``make mutants``
 runs its unmutated reference tests on the builds of ``make test`` in this way,
@@ -948,19 +952,41 @@ build is stopped after 3,600 s. A test or build stopped this way is reported as
 stopped by the wall-clock limit, never as a hang or a kill.
 
 ``make mutants`` first runs the tests that the table names on the unmutated
-builds of ``make test``, in ``build/mutants/reference``, and makes in
-``build/test`` any build that ``make test`` has not made. It then runs the
-mutants side by side on one core each, the top-level one first. A mutant build
-runs Verilator on the whole testbench again, but only the generated C++ files
-that the fault changes are compiled. Verilator's default output split already
-keeps most faults in one to four files, so it is left as it is. M11 changes 1 of the 108
-files of ``cay_acl_tb``, M01 changes 3 of the 34 files of ``cay_match_tb``, and
-M08 changes 4 of the 70 files of ``cay_trie_tb``. A mutant build is therefore
-mostly Verilator itself, which takes about 2 s of CPU time for
-``cay_frontend_tb``, 35 s for ``cay_trie_tb``, 30 s to 48 s for
-``cay_match_tb`` and 91 s to 107 s for ``cay_acl_tb``. A fault that removes a
-signal can change the model's class header or most of its files. M14, M22 and
-M26 are such faults, and their builds compile nearly the whole testbench.
+builds of ``make test`` and keeps their logs and verdicts in
+``build/mutants/reference``. A build in ``build/test`` is reused only when its
+stamp matches the tree. Any other build, including one that ``make test`` has
+not made, is made there, where ``make test`` will reuse it in turn. Neither
+target needs the other, and run alone each one builds what it lacks. Before
+the reference tests start, the script hashes ``rtl/`` and ``dv/``, and every
+mutant copy must match that digest before its fault is applied. A copy that
+does not match fails with ``tree changed since the reference run``, so a
+mutant is never judged against a reference that ran on other sources. The
+script then runs the mutants side by side on one core each, the top-level one
+first.
+
+A mutant build runs Verilator on the whole testbench again, but only the
+generated C++ files that the fault changes are compiled. Verilator's default
+output split already keeps most faults in one to four files, so it is left as
+it is. M11 changes 1 of the 130 generated files of ``cay_acl_tb`` and M01 2 of
+the 42 files of ``cay_match_tb``. M08 changed 4 of the 70 files of
+``cay_trie_tb`` before the long functions were moved into files of their own.
+A mutant build is therefore mostly Verilator itself, which takes about 2 s
+of CPU time for ``cay_frontend_tb``, 35 s for ``cay_trie_tb``, 30 s to 48 s
+for ``cay_match_tb`` and 91 s to 107 s for ``cay_acl_tb``. A fault that
+removes a signal can change the model's class header or most of its files.
+M14, M22 and M26 are such faults, and their builds compile nearly the whole
+testbench.
+
+The reuse was checked with single mutants rather than the whole table. After
+``python3 dv/run_tests.py`` had built ``cay_acl_tb`` and ``cay_match_tb``,
+``python3 dv/mutants/run.py --jobs 1 --ids M01 M11`` reported both reference
+builds up to date and killed both mutants. With a line added to
+``rtl/cay_counters.sv``, ``python3 dv/run_tests.py --jobs 1 match_unit`` and
+``python3 dv/mutants/run.py --jobs 1 --ids M01`` were started together. The
+test runner rebuilt ``cay_match_tb``, and the mutant reference waited for it
+and reused it. With the line removed again, ``python3 dv/mutants/run.py --jobs
+1 --ids M01`` alone rebuilt ``cay_match_tb`` before its reference test, as the
+stamp no longer matched.
 
 A mutant with a proof in ``dv/mutants/eqy/`` is not simulated. Its proof
 compares the mutated unit with the unmutated one in eqy, with every flop
@@ -1166,10 +1192,11 @@ share the memory bandwidth and caches but not the two cores.
 
 The top-level testbench builds set the length on two cores: the first result
 of ``make test`` comes after 59 minutes, while the tests themselves need about
-half an hour of both cores. The mutant step builds its own unmutated
-references of the same testbenches at the same time. Verilator's conversion of
-``cay_acl_tb`` takes several minutes of one core and cannot be cached, so
-those references repeat work that ``make test`` is doing beside them.
+half an hour of both cores. In that run the mutant step still built its own
+unmutated references of the same testbenches at the same time, and repeated
+Verilator's conversion of ``cay_acl_tb``, which takes several minutes of one
+core and cannot be cached. The references have used the builds of ``make
+test`` since, as in the eight-core run above.
 
 The same commit's ``make test`` on six cores (``taskset -c 2-7``, ``make test
 TEST_ARGS="--jobs 6"``) passed 67 of 67 tests in 1,710 s, with the three

@@ -309,7 +309,8 @@ class Build:
     to the end of the compile, so that two runners in one tree (make test and
     the mutant reference) never build the same testbench at once. The second
     one waits without holding a core and then reuses the build when its stamp
-    still matches.
+    still matches. The lock is not held while tests run, so each test checks
+    that the binary is still the one that its runner built or reused.
     """
 
     def __init__(self, build_name, top, opt, coverage):
@@ -328,6 +329,7 @@ class Build:
         self.compile_seconds = 0.0
         self.reused = False
         self.timed_out = False
+        self.identity = None
 
     def release(self):
         if self.lock is not None:
@@ -355,6 +357,7 @@ class Build:
         if stamp.is_file() and self.binary.is_file() \
                 and stamp.read_text() == build_stamp(self.out, self.top, self.settings):
             self.reused = True
+            self.identity = binary_identity(self.binary)
             self.release()
             return True
 
@@ -398,6 +401,7 @@ class Build:
             stamp = build_stamp(self.out, self.top, self.settings, since=self.started)
             if stamp is not None:
                 (self.out / STAMP).write_text(stamp)
+            self.identity = binary_identity(self.binary)
         self.release()
         return ok
 
@@ -481,9 +485,23 @@ def wall_limit(test, override):
     return override or max(WALL_FLOOR, WALL_FACTOR * test.timeout)
 
 
-def run_test(test, timeout_override, coverage):
-    binary = build_dir(test.build, test.top) / f"V{test.top}"
+def binary_identity(binary):
+    try:
+        info = binary.stat()
+    except OSError:
+        return None
+    return info.st_ino, info.st_size, info.st_mtime_ns
+
+
+# Fail a test whose binary another runner rebuilt before or during the run,
+# because its verdict would belong to that runner's settings and sources
+def run_test(test, build, timeout_override, coverage):
+    binary = build.binary
     log_path = LOG_DIR / f"{test.name}.log"
+    replaced = f"{relative(binary)} was rebuilt by another runner"
+    if binary_identity(binary) != build.identity:
+        log_path.write_text(replaced + "\n")
+        return replaced, log_path, 0.0
     command = [binary, f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2", *test.plusargs]
     if coverage and test.top in COVERAGE_TOPS:
         data = coverage_file(test)
@@ -492,7 +510,10 @@ def run_test(test, timeout_override, coverage):
     limit = wall_limit(test, timeout_override)
     start = time.monotonic()
     code, timed_out = run_logged(command, log_path, limit)
-    return judge(code, timed_out, log_path, limit), log_path, time.monotonic() - start
+    seconds = time.monotonic() - start
+    if binary_identity(binary) != build.identity:
+        return replaced, log_path, seconds
+    return judge(code, timed_out, log_path, limit), log_path, seconds
 
 
 class Scheduler:
@@ -702,7 +723,7 @@ def main():
             for test in by_pair[pair]:
                 if ok:
                     scheduler.add(expected(test), 1,
-                                  lambda test=test: run_test(test, args.timeout, coverage),
+                                  lambda test=test: run_test(test, build, args.timeout, coverage),
                                   test_done(test))
                 else:
                     results[test.name] = ("build failed", build.log_path, 0.0)

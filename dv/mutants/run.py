@@ -2,6 +2,7 @@
 # Mutant runner
 
 import argparse
+import hashlib
 import json
 import os
 import re
@@ -23,6 +24,7 @@ PROOFS = ROOT / "dv" / "mutants" / "eqy"
 WORK = ROOT / "build" / "mutants"
 REFERENCE = WORK / "reference"
 EQY_TIMEOUT = 900
+SKIPPED = ("mutants", "__pycache__")
 
 say = run_tests.say
 
@@ -60,13 +62,27 @@ def copy_tree(copy):
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
     for folder in ("rtl", "dv"):
-        shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns("mutants"))
+        shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns(*SKIPPED))
 
 
-# Apply one fault to its own copy of the tree, keeping the line's comment
-def make_copy(row):
+# Hash the files that a copy takes from the tree
+def tree_digest(tree):
+    digest = hashlib.sha256()
+    for folder in ("rtl", "dv"):
+        for path in sorted((tree / folder).rglob("*")):
+            name = path.relative_to(tree)
+            if path.is_file() and not set(SKIPPED) & set(name.parts):
+                digest.update(f"{name}\0".encode() + path.read_bytes())
+    return digest.hexdigest()
+
+
+# Apply one fault to its own copy of the tree, keeping the line's comment.
+# None means that the tree changed after the reference run started.
+def make_copy(row, source=None):
     copy = WORK / row["id"]
     copy_tree(copy)
+    if source is not None and tree_digest(copy) != source:
+        return None
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
@@ -97,8 +113,9 @@ def runner(tree, jobs, names, timeout, log_path, options=()):
 # Run every test that the table names on the unmutated tree, because a kill
 # means nothing when the test fails without the fault. The testbenches are
 # those of make test in build/test: a build that make test has made (or is
-# making) is reused, and one that it has not is made there for it to reuse.
-# Only the logs and verdicts go to build/mutants/reference.
+# making) is reused when its stamp matches the tree, and one that it has not
+# is made there for it to reuse. Only the logs and verdicts go to
+# build/mutants/reference.
 def run_reference(names, jobs, timeout):
     shutil.rmtree(REFERENCE, ignore_errors=True)
     REFERENCE.mkdir(parents=True)
@@ -111,8 +128,10 @@ def run_reference(names, jobs, timeout):
     return {name: verdicts.get(name, "not run") for name in names}
 
 
-def run_mutant(row, jobs, timeout):
-    copy = make_copy(row)
+def run_mutant(row, jobs, timeout, source):
+    copy = make_copy(row, source)
+    if copy is None:
+        return "tree changed since the reference run"
     output = runner(copy, jobs, [row["test"]], timeout, copy / "run.log")
     if "BUILD FAILED" in output:
         return "no build"
@@ -205,7 +224,10 @@ def main():
     say(f"running {len(rows)} mutant(s), {len(proved)} of them by eqy proof, "
         f"{len(simulated)} against {len(names)} test(s) on {jobs} core(s)")
 
+    # Take the digest before the reference run, so that every mutant copy is
+    # checked against the tree on which its test passed unmutated
     reference = {}
+    source = tree_digest(ROOT)
     if simulated:
         start = time.monotonic()
         reference = run_reference(names, jobs, args.timeout)
@@ -222,7 +244,8 @@ def main():
             return row, run_proof(row, proof), "eqy", time.monotonic() - start
         if reference.get(row["test"]) is not None:
             return row, "reference test fails", row["test"], 0.0
-        return row, run_mutant(row, 1, args.timeout), row["test"], time.monotonic() - start
+        return row, run_mutant(row, 1, args.timeout, source), row["test"], \
+            time.monotonic() - start
 
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = [pool.submit(work, row) for row in simulated + proved]
