@@ -111,8 +111,10 @@ Targets and checks
        passed in 5,645 s. The three top-level testbench builds now take 19
        minutes instead of 59, but the preloaded change tests ran three to
        four times longer than in that run while the window-loaded
-       ``acl_capacity_clustered`` did not. The cause is not known (see the
-       CI section of ``verification.rst``).
+       ``acl_capacity_clustered`` did not. On one core the slowest of them
+       needs about the CPU time of the earlier run, so the cause lies mostly
+       in the conditions of the stopped run and is not known in detail (see
+       Run on two cores in the verification guide).
    * - Mutant builds that change the model's members
      - A fault that ties a signal to a constant, such as M14 (counter valid)
        or M22 (a trie fault flag), lets Verilator remove logic and changes the

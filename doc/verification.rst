@@ -902,8 +902,8 @@ the longest expected one starts first. The expected time is the test's time in
 the last run (``build/test/durations.json``), or its ``timeout=`` field when
 there is none, as on a clean clone. A long test must therefore carry a
 ``timeout=`` that ranks it ahead of the short ones. The model is compiled at
-``-O1``, except code that runs once and the one large coroutine that holds the
-top-level test sequences, which are compiled at ``-O0``.
+``-O1``, except code that runs once and the long coroutines that hold the test
+sequences, which are compiled at ``-O0``.
 
 Each build is converted by Verilator and compiled as two steps. A stamp of the
 commands, the tool versions and every file that Verilator read marks a
@@ -924,7 +924,7 @@ mutants start only when ``make test`` has written that its builds are done.
 The top-level testbench is converted without Verilator's gate optimization
 (``-fno-gate``), which took 290 s of the 420 s of its conversion. Code that
 runs once is compiled at ``-O0``: the ``__Slow`` files, every coroutine of more
-than 20,000 lines (the inlined test sequences) and every function of more than
+than 5,000 lines (the inlined test sequences) and every function of more than
 1,000 lines of which at least a fifth names the preload. Such functions are
 moved into a ``__Slow`` file of their own, so the rest of their file keeps
 ``-O1``. The files are compiled largest first, and the ``small`` build, which
@@ -932,7 +932,56 @@ serves one short test, is compiled at ``-O0`` whole. The preload takes its
 table images from the testbench's image model of the register writes, gathers
 the rule and trie images in one pass, and serves every preloaded test from one
 process. Coverage counters are placed in the RTL only, because the coverage
-report reads no testbench line.
+report reads no testbench line. A generated file in which a function has no
+closing brace in the first column cannot be split, and its build fails.
+
+The coroutine threshold was lowered from 20,000 to 5,000 lines for the unit
+testbenches. It leaves every ``cay_acl_tb`` build unchanged, because there the
+only coroutines past 5,000 lines are the test sequences (about 535,000 lines)
+and the preload process, which the preload rule already moves. The two default
+binaries were identical. In the unit testbenches it moves six more coroutines
+of ``cay_match_tb``, two of ``cay_frontend_tb`` and one each of
+``cay_trie_tb``, ``cay_host_tb``, ``cay_engine_tb`` and the ``macros`` build
+of ``cay_wrappers_tb``. The figures below are CPU times on one core at
+``nice`` 19, on a machine that a layout run kept at a load of 10 to 15. They
+were taken before the interface-rule tests were added. Each build and its
+first test were run with the compiler cache turned off (``CCACHE_DISABLE=1
+python3 dv/run_tests.py --jobs 1 <test>``), and each test was then run again
+on its binary with the runner's arguments. The churn test was run with
+``python3 dv/run_tests.py --jobs 1 acl_churn_hosts_in_32``.
+
+.. list-table:: Coroutine threshold, CPU time
+   :header-rows: 1
+
+   * - Measurement
+     - 20,000 lines
+     - 5,000 lines
+   * - ``cay_match_tb`` build and ``match_unit``
+     - 250 s
+     - 235 s
+   * - ``cay_trie_tb`` build and ``trie_unit``
+     - 341 s
+     - 335 s
+   * - ``cay_host_tb`` build and ``host_model``
+     - 344 s
+     - 339 s
+   * - ``match_unit``, three runs
+     - 5.8 s to 7.8 s
+     - 6.9 s to 8.2 s
+   * - ``trie_unit``, three runs
+     - 21.6 s to 24.9 s
+     - 19.4 s to 24.2 s
+   * - ``host_model``, four runs
+     - 111 s to 117 s, mean 114 s
+     - 118 s to 125 s, mean 121 s
+   * - ``acl_churn_hosts_in_32``, one run (same binary)
+     - 332 s
+     - 326 s
+
+A clean CI run builds ``cay_match_tb`` and ``cay_trie_tb`` twice each and
+``cay_host_tb`` once, so the lower threshold saves about 50 s of compile there
+and costs about 7 s in ``host_model``, the one test that became measurably
+slower. It is kept for CI. With a warm compiler cache only the cost remains.
 
 Every Verilator build compiles through ccache when it is installed. The cache
 is kept in ``build/ccache`` with a limit of 2 GB, because CI runs with an
@@ -1156,7 +1205,13 @@ with three jobs on the other six cores (383 s). ``acl_capacity_clustered``,
 which loads through the window instead of the preload, took the same 733 s as
 before. The cause was not found. The candidates are the preload changes of
 this tree (images gathered once and served from one process) and the busy
-machine. What sets the two-core length is now these tests, not the builds.
+machine. The code accounts for little of it. Before the interface-rule tests
+were added, ``acl_churn_hosts_in_32`` needed 326 s and 332 s of CPU time in
+two runs on one core at ``nice`` 19 and a load of 12 to 15 (``python3
+dv/run_tests.py --jobs 1 acl_churn_hosts_in_32``), against 291 s of wall time
+in the earlier two-core run. Most of the 1,093 s therefore came from the
+conditions of the stopped run. What sets the two-core length is now these
+tests, not the builds.
 
 The earlier two-core run, before the shared builds, is kept below for
 comparison.
