@@ -867,9 +867,8 @@ no testbench of its own, and ``formal_sim`` lets M11 pass, so M11 runs against
 Before any mutant is built, ``dv/mutants/run.py`` checks that the line given in
 the table still holds the row's old text, and it fails the row loudly when it
 does not, because the fault would otherwise land on a different statement. It
-then builds every testbench that the table names once, unmutated, in
-``build/mutants/reference``, and runs the named tests there. A mutant whose
-test fails without the fault is reported as such and not as a kill.
+then runs every test that the table names once on the unmutated tree. A mutant
+whose test fails without the fault is reported as such and not as a kill.
 
 In the last ``make mutants`` run, 28 of the 30 were killed and the other two
 (M04 and M21, reset values of flops that reach no output) were proved
@@ -905,8 +904,8 @@ the longest expected one starts first. The expected time is the test's time in
 the last run (``build/test/durations.json``), or its ``timeout=`` field when
 there is none, as on a clean clone. A long test must therefore carry a
 ``timeout=`` that ranks it ahead of the short ones. The model is compiled at
-``-O1``, except code that runs once and the one large coroutine that holds the
-top-level test sequences, which are compiled at ``-O0``.
+``-O1``, except code that runs once and the long coroutines that hold the test
+sequences, which are compiled at ``-O0``.
 
 Each build is converted by Verilator and compiled as two steps. A stamp of the
 commands, the tool versions and every file that Verilator read marks a
@@ -914,6 +913,11 @@ finished build, and a lock beside the build folder keeps two runners from
 building one testbench at once. A runner that finds a current stamp reuses
 the build, and one that finds the lock held waits for it without holding one
 of its job slots, so that a waiting test never keeps a core from a build.
+The lock is released when the compile ends, so another runner with other
+settings can rebuild a testbench while tests of the first runner still use
+it. Every test therefore checks, before it starts and after it ends, that the
+binary is still the one that its runner built or reused (same inode, size and
+time), and it fails with ``was rebuilt by another runner`` when it is not.
 Every child stays in the runner's session, so that the ``nice`` value of the
 lower-priority steps still counts against ``make test``. ``make mutants``
 runs its unmutated reference tests on the builds of ``make test`` in this way,
@@ -922,7 +926,7 @@ mutants start only when ``make test`` has written that its builds are done.
 The top-level testbench is converted without Verilator's gate optimization
 (``-fno-gate``), which took 290 s of the 420 s of its conversion. Code that
 runs once is compiled at ``-O0``: the ``__Slow`` files, every coroutine of more
-than 20,000 lines (the inlined test sequences) and every function of more than
+than 5,000 lines (the inlined test sequences) and every function of more than
 1,000 lines of which at least a fifth names the preload. Such functions are
 moved into a ``__Slow`` file of their own, so the rest of their file keeps
 ``-O1``. The files are compiled largest first, and the ``small`` build, which
@@ -930,7 +934,56 @@ serves one short test, is compiled at ``-O0`` whole. The preload takes its
 table images from the testbench's image model of the register writes, gathers
 the rule and trie images in one pass, and serves every preloaded test from one
 process. Coverage counters are placed in the RTL only, because the coverage
-report reads no testbench line.
+report reads no testbench line. A generated file in which a function has no
+closing brace in the first column cannot be split, and its build fails.
+
+The coroutine threshold was lowered from 20,000 to 5,000 lines for the unit
+testbenches. It leaves every ``cay_acl_tb`` build unchanged, because there the
+only coroutines past 5,000 lines are the test sequences (about 535,000 lines)
+and the preload process, which the preload rule already moves. The two default
+binaries were identical. In the unit testbenches it moves six more coroutines
+of ``cay_match_tb``, two of ``cay_frontend_tb`` and one each of
+``cay_trie_tb``, ``cay_host_tb``, ``cay_engine_tb`` and the ``macros`` build
+of ``cay_wrappers_tb``. The figures below are CPU times on one core at
+``nice`` 19, on a machine that a layout run kept at a load of 10 to 15. They
+were taken before the interface-rule tests were added. Each build and its
+first test were run with the compiler cache turned off (``CCACHE_DISABLE=1
+python3 dv/run_tests.py --jobs 1 <test>``), and each test was then run again
+on its binary with the runner's arguments. The churn test was run with
+``python3 dv/run_tests.py --jobs 1 acl_churn_hosts_in_32``.
+
+.. list-table:: Coroutine threshold, CPU time
+   :header-rows: 1
+
+   * - Measurement
+     - 20,000 lines
+     - 5,000 lines
+   * - ``cay_match_tb`` build and ``match_unit``
+     - 250 s
+     - 235 s
+   * - ``cay_trie_tb`` build and ``trie_unit``
+     - 341 s
+     - 335 s
+   * - ``cay_host_tb`` build and ``host_model``
+     - 344 s
+     - 339 s
+   * - ``match_unit``, three runs
+     - 5.8 s to 7.8 s
+     - 6.9 s to 8.2 s
+   * - ``trie_unit``, three runs
+     - 21.6 s to 24.9 s
+     - 19.4 s to 24.2 s
+   * - ``host_model``, four runs
+     - 111 s to 117 s, mean 114 s
+     - 118 s to 125 s, mean 121 s
+   * - ``acl_churn_hosts_in_32``, one run (same binary)
+     - 332 s
+     - 326 s
+
+A clean CI run builds ``cay_match_tb`` and ``cay_trie_tb`` twice each and
+``cay_host_tb`` once, so the lower threshold saves about 50 s of compile there
+and costs about 7 s in ``host_model``, the one test that became measurably
+slower. It is kept for CI. With a warm compiler cache only the cost remains.
 
 Every Verilator build compiles through ccache when it is installed. The cache
 is kept in ``build/ccache`` with a limit of 2 GB, because CI runs with an
@@ -950,19 +1003,41 @@ build is stopped after 3,600 s. A test or build stopped this way is reported as
 stopped by the wall-clock limit, never as a hang or a kill.
 
 ``make mutants`` first runs the tests that the table names on the unmutated
-builds of ``make test``, in ``build/mutants/reference``, and makes in
-``build/test`` any build that ``make test`` has not made. It then runs the
-mutants side by side on one core each, the top-level one first. A mutant build
-runs Verilator on the whole testbench again, but only the generated C++ files
-that the fault changes are compiled. Verilator's default output split already
-keeps most faults in one to four files, so it is left as it is. M11 changes 1 of the 108
-files of ``cay_acl_tb``, M01 changes 3 of the 34 files of ``cay_match_tb``, and
-M08 changes 4 of the 70 files of ``cay_trie_tb``. A mutant build is therefore
-mostly Verilator itself, which takes about 2 s of CPU time for
-``cay_frontend_tb``, 35 s for ``cay_trie_tb``, 30 s to 48 s for
-``cay_match_tb`` and 91 s to 107 s for ``cay_acl_tb``. A fault that removes a
-signal can change the model's class header or most of its files. M14, M22 and
-M26 are such faults, and their builds compile nearly the whole testbench.
+builds of ``make test`` and keeps their logs and verdicts in
+``build/mutants/reference``. A build in ``build/test`` is reused only when its
+stamp matches the tree. Any other build, including one that ``make test`` has
+not made, is made there, where ``make test`` will reuse it in turn. Neither
+target needs the other, and run alone each one builds what it lacks. Before
+the reference tests start, the script hashes ``rtl/`` and ``dv/``, and every
+mutant copy must match that digest before its fault is applied. A copy that
+does not match fails with ``tree changed since the reference run``, so a
+mutant is never judged against a reference that ran on other sources. The
+script then runs the mutants side by side on one core each, the top-level one
+first.
+
+A mutant build runs Verilator on the whole testbench again, but only the
+generated C++ files that the fault changes are compiled. Verilator's default
+output split already keeps most faults in one to four files, so it is left as
+it is. M11 changes 1 of the 130 generated files of ``cay_acl_tb`` and M01 2 of
+the 42 files of ``cay_match_tb``. M08 changed 4 of the 70 files of
+``cay_trie_tb`` before the long functions were moved into files of their own.
+A mutant build is therefore mostly Verilator itself, which takes about 2 s
+of CPU time for ``cay_frontend_tb``, 35 s for ``cay_trie_tb``, 30 s to 48 s
+for ``cay_match_tb`` and 91 s to 107 s for ``cay_acl_tb``. A fault that
+removes a signal can change the model's class header or most of its files.
+M14, M22 and M26 are such faults, and their builds compile nearly the whole
+testbench.
+
+The reuse was checked with single mutants rather than the whole table. After
+``python3 dv/run_tests.py`` had built ``cay_acl_tb`` and ``cay_match_tb``,
+``python3 dv/mutants/run.py --jobs 1 --ids M01 M11`` reported both reference
+builds up to date and killed both mutants. With a line added to
+``rtl/cay_counters.sv``, ``python3 dv/run_tests.py --jobs 1 match_unit`` and
+``python3 dv/mutants/run.py --jobs 1 --ids M01`` were started together. The
+test runner rebuilt ``cay_match_tb``, and the mutant reference waited for it
+and reused it. With the line removed again, ``python3 dv/mutants/run.py --jobs
+1 --ids M01`` alone rebuilt ``cay_match_tb`` before its reference test, as the
+stamp no longer matched.
 
 A mutant with a proof in ``dv/mutants/eqy/`` is not simulated. Its proof
 compares the mutated unit with the unmutated one in eqy, with every flop
@@ -1132,7 +1207,13 @@ with three jobs on the other six cores (383 s). ``acl_capacity_clustered``,
 which loads through the window instead of the preload, took the same 733 s as
 before. The cause was not found. The candidates are the preload changes of
 this tree (images gathered once and served from one process) and the busy
-machine. What sets the two-core length is now these tests, not the builds.
+machine. The code accounts for little of it. Before the interface-rule tests
+were added, ``acl_churn_hosts_in_32`` needed 326 s and 332 s of CPU time in
+two runs on one core at ``nice`` 19 and a load of 12 to 15 (``python3
+dv/run_tests.py --jobs 1 acl_churn_hosts_in_32``), against 291 s of wall time
+in the earlier two-core run. Most of the 1,093 s therefore came from the
+conditions of the stopped run. What sets the two-core length is now these
+tests, not the builds.
 
 The earlier two-core run, before the shared builds, is kept below for
 comparison.
@@ -1168,10 +1249,11 @@ share the memory bandwidth and caches but not the two cores.
 
 The top-level testbench builds set the length on two cores: the first result
 of ``make test`` comes after 59 minutes, while the tests themselves need about
-half an hour of both cores. The mutant step builds its own unmutated
-references of the same testbenches at the same time. Verilator's conversion of
-``cay_acl_tb`` takes several minutes of one core and cannot be cached, so
-those references repeat work that ``make test`` is doing beside them.
+half an hour of both cores. In that run the mutant step still built its own
+unmutated references of the same testbenches at the same time, and repeated
+Verilator's conversion of ``cay_acl_tb``, which takes several minutes of one
+core and cannot be cached. The references have used the builds of ``make
+test`` since, as in the eight-core run above.
 
 The same commit's ``make test`` on six cores (``taskset -c 2-7``, ``make test
 TEST_ARGS="--jobs 6"``) passed 67 of 67 tests in 1,710 s, with the three
