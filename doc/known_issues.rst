@@ -118,8 +118,14 @@ Targets and checks
        passed in 5,645 s. The three top-level testbench builds now take 19
        minutes instead of 59, but the preloaded change tests ran three to
        four times longer than in that run while the window-loaded
-       ``acl_capacity_clustered`` did not. The cause is not known (see the
-       CI section of ``verification.rst``).
+       ``acl_capacity_clustered`` did not. The CPU time of
+       ``acl_churn_hosts_in_32`` did not grow. It took 342 s of user time on
+       the current tree and 397 s on the tree of that run, side by side
+       (``make test`` binaries under ``/usr/bin/time``), so its longer wall
+       time came from the machine and its load, not from the testbench or
+       its build. The two-core run recorded no CPU times, and it has to be
+       repeated to find its length and where the time went (see
+       Verification, Continuous integration).
    * - Mutant builds that change the model's members
      - A fault that ties a signal to a constant, such as M14 (counter valid)
        or M22 (a trie fault flag), lets Verilator remove logic and changes the

@@ -861,9 +861,48 @@ ran three to four times longer than in the earlier two-core run
 619 s against 213 s), and about three times longer than in a ``make test``
 with three jobs on the other six cores (383 s). ``acl_capacity_clustered``,
 which loads through the window instead of the preload, took the same 733 s as
-before. The cause was not found. The candidates are the preload changes of
-this tree (images gathered once and served from one process) and the busy
-machine. What sets the two-core length is now these tests, not the builds.
+before. What sets the two-core length is now these tests, not the builds.
+
+The CPU time of ``acl_churn_hosts_in_32`` shows that its longer run came from
+the machine and its load, not from the testbench or its build rules. The table
+gives the user CPU time of ``acl_churn_hosts_in_32`` from ``/usr/bin/time``.
+Each tree was built by ``make test``, and its binary was run with the command
+line that ``make test`` gives the test. The two trees of a row ran side by side
+at ``nice`` 19, so that both saw the same load, because CPU time on this
+machine also grows with the load. The tree of the earlier two-core run needs
+more CPU time than the current one.
+
+.. list-table:: CPU time of ``acl_churn_hosts_in_32``, two trees side by side
+   :header-rows: 1
+
+   * - Tree beside the current tree
+     - Its CPU time
+     - Current tree
+     - Command
+   * - Tree of the earlier two-core run
+     - 397 s (418,684 cycles)
+     - 342 s (440,968 cycles)
+     - ``make test`` binaries, test command under ``/usr/bin/time``
+   * - Current tree with whole files at ``-O0`` instead of moved functions
+     - 328 s
+     - 341 s
+     - ``make test`` binaries, test command under ``/usr/bin/time``
+
+No function that the test calls per change or per clock is compiled at
+``-O0``. In a profile of the current tree (``perf record`` of the same
+command) about 0.1% of the samples fall in the ``-O0`` code, all of it in the
+test sequence coroutine and the preload. The reference model's ``predict``
+and the rule match take 23%, and the RTL model takes most of the rest. The
+image model, the host model and the encoder are class files compiled at
+``-O1``. Moving the rarely run functions into files of their own instead of
+compiling their whole files at ``-O0`` changes neither the test nor the C++
+compile beyond the spread of the machine (848 s against 802 s of compiler CPU
+time for the default build in ``make test`` with two jobs and an empty cache),
+so the build rules were left as they are. The same runs show how far the wall
+time follows the load. The current tree's test took 352 s in one run and
+2,404 s in another for about the same 341 s of CPU time. The two-core run did
+not record CPU times, so it cannot tell why ``acl_capacity_clustered`` kept
+its wall time there while the preloaded tests did not.
 
 The earlier two-core run, before the shared builds, is kept below for
 comparison.
