@@ -534,6 +534,12 @@ with ``acl_preload_classify``.
        that carried the writes (rule 0 seen with the catch-all's action), and
        RULE_VALID of the written index read back as valid
 
+The bugs below change the trie and rule images, and the table gives the
+read-back and the classification apart.
+
+.. list-table::
+   :header-rows: 1
+
    * - Deliberate test bug
      - Read-back
      - Classification
