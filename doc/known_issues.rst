@@ -94,13 +94,10 @@ Targets and checks
        init done, slots and credits. Sharing one register needs a new
        connection at the top and a new proof of both units' reset
        properties.
-   * - CI run time on eight cores (``.ci/run``)
-     - Not measured on the current tree. The last eight-core ``.ci/run``,
-       before the registered AXI channels and their 22 tests, passed every
-       step in 2,126 s (``make test`` 1,988 s, ``make mutants`` 534 s). On
-       the current tree ``make test`` passed 89 of 89 tests in 2,025 s with
-       three jobs on six shared cores, ``make coverage`` passed after it, and
-       the window mutants M11 and M31 were killed.
+   * - CI run time (``.ci/run``)
+     - About three minutes over the half hour. The current tree passed
+       every step on six cores in 1,967 s (``make test`` 1,474 s, ``make
+       mutants`` 768 s), beside a layout at the lowest priority.
    * - CI on two cores (``.ci/run``)
      - Missed. A ``.ci/run`` of the current tree on two cores, beside
        layouts on the other six, was stopped after 96 minutes

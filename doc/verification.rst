@@ -1168,6 +1168,36 @@ its first half:
    * - Whole run
      - 2,126 s
 
+The machine now has six cores. The current tree, with 101 tests and six
+proofs, passed every step of ``.ci/run`` on a clean clone with an empty HOME
+in 1,967 s, about three minutes over the half hour. A layout ran beside it in
+a scheduler group at nice 19, which took the cores only when the run left them
+idle.
+
+.. list-table:: ``.ci/run`` on six cores, current tree
+   :header-rows: 1
+
+   * - Step or part
+     - Time
+   * - ``make lint`` (``nice`` 10)
+     - 461 s
+   * - ``make elab`` (``nice`` 10)
+     - 233 s
+   * - ``make formal`` (``nice`` 10)
+     - 505 s, 6 of 6 proofs
+   * - ``make mutants`` (30 mutants, references on the builds of ``make
+       test``)
+     - 768 s, 28 killed and 2 proved equivalent
+   * - ``cay_acl_tb`` builds in ``make test`` (default, smallest, small),
+       Verilator and C++
+     - 732 s, 630 s, 349 s
+   * - ``make test``
+     - 1,474 s, 101 of 101 tests
+   * - ``make coverage``
+     - 1 s
+   * - Whole run
+     - 1,967 s
+
 The two-core run below was made before the shared builds and has not been
 repeated.
 

@@ -119,13 +119,13 @@ Figures from `make test` are printed by the named test in its log under
 | Re-encode of 1,000 prefixes on a trie filled to 8,192 | no key lost, stalled or misclassified | 101,278 keys in 103,527 cycles with 2,249 slots, none misclassified | `make test`, `acl_reencode_full` |
 | Rule modifications and moves at 2,040 of 2,048 rules | no key misclassified | 79 modified, 102 moved, 19 rejected before writing (no free index keeps the order) | `make test`, `acl_rule_churn` |
 | Encoder example, maximum label length (basic, exclusive, adaptive) | 7, 6, 4 | 7, 6, 4 | `make test`, `host_model` |
-| Tests | all pass | 89 passed, 0 failed (2,025 s with 3 jobs on a shared machine) | `make test` |
-| Formal proofs | all pass | 6 of 6 unbounded proofs pass (96 s, six at once on a shared machine) | `make formal` |
-| Coverage of the top-level and wrappers tests | 90 % of lines and branches, every cover point | 100.0 % lines (441 of 441), 99.3 % branches (272 of 274), every cover point hit | `make coverage` after `make test` |
+| Tests | all pass | 101 passed, 0 failed (1,474 s on 6 cores in `.ci/run`) | `make test` |
+| Formal proofs | all pass | 6 of 6 unbounded proofs pass (505 s at `nice` 10 in `.ci/run`) | `make formal` |
+| Coverage of the top-level and wrappers tests | 90 % of lines and branches, every cover point | 100.0 % lines, 99.3 % branches, every cover point hit | `make coverage` after `make test` |
 | Mutants | every one killed, at most two waived | 28 killed, 2 proved equivalent by eqy (M04, M21), none waived | `make mutants` |
 | AXI writes and reads per cycle, BREADY and RREADY high | one of each per cycle | 1.000 writes and 1.000 reads per cycle (64 of each in 64 cycles), each answered 2 cycles after acceptance | `make test`, `acl_axi_throughput` |
 | Synthesis, full size | 450 MHz at the slow corner | +482 ps worst slack before placement, met | `make synth` |
-| CI run time, 8 cores | about half an hour | not measured on the current tree; 2,126 s before the registered AXI channels, every step passed | `.ci/run` on a clean clone |
+| CI run time, 6 cores | about half an hour | 1,967 s, every step passed, beside a layout at the lowest priority | `.ci/run` on a clean clone with an empty HOME |
 | CI run time, 2 cores | about half an hour | missed: stopped after 96 minutes in `make test` with 19 of 89 tests passed and none failed, beside layouts on the other cores; 5,645 s in the last complete run, before the shared builds | `.ci/run` under `taskset -c 0,1` |
 
 Trie words used per stage (stages 1 to 15) by the four 8,192-prefix capacity
