@@ -35,7 +35,10 @@ Targets and checks
        front end, the update engine, the register window with its registered
        AXI channels, the trie result table (2,048 entries, at the second
        attempt, with hold repaired at a 50 ps margin) and the trie root (at
-       the second attempt, 15.3 GB). The resolve has not been laid out.
+       the second attempt, 15.3 GB). The resolve's first attempt, at full
+       size with its macros placed by ``syn/macro_resolve.tcl``, passed
+       clock tree synthesis with no negative slack and was in global routing
+       when its figures were taken. Its routed result is not recorded.
        Figures are in the layout section of ``verification.rst``.
    * - Trie stage at 256 words
      - Missed after three attempts on the RTL before the port change

@@ -1876,9 +1876,19 @@ of it before that setting.
      - 0 violations after seven passes (5,783 after the first), 15,125
        nets routed, passed
      - 133 min with 8 threads, 7.3 GB
+   * - ``cay_resolve``
+     - full, 200 x 192 um (47 % with the macros)
+     - 18 macros
+     - 343.3 / 652.8 (after clock tree synthesis)
+     - 6.5 / 0.4 (after clock tree synthesis)
+     - not reached
+     - not reached. The first attempt was in global routing when these
+       figures were taken, and its end is not recorded
+     - 54 min to the end of clock tree synthesis, with 6 threads beside a CI
+       run that had priority
 
 Recovery and removal were reported and met at both corners for every unit
-above. No path failed after placement, so no RTL change was needed for
+above that finished. No path failed after placement, so no RTL change was needed for
 layout. The tightest setup path of the current runs is the trie stage's access
 cycle into the macro address pins (+313.2 ps at WC after routing).
 
@@ -1889,6 +1899,16 @@ shapes for 14,438 cells. On its 74 um die it held 0.56 million for 15,730
 cells, peaked at 7.3 GB and finished. The 64-word trie stage on its 144 um
 die held 1.05 million V1 shapes and peaked at 10.3 GB, about what the
 256-word stage on its 230 x 206 um die had reached at 20 % of its first pass.
+The trie root on its 140 um die held 2.0 million V1 shapes for 42,226 cells
+and peaked at 15.3 GB.
+
+The resolve holds two 2048 x 39 action macros and sixteen 128 x 64 register
+files of the counters. The automatic macro placer found no placement for them
+on a 180 x 192 um die (``MPL-0040``), so ``syn/macro_resolve.tcl`` places
+them. The action macros stand in columns at the left and right sides like
+those of the trie units. The register files stand in two back-to-back pairs
+of columns of four, 8 um apart, so that every pin edge faces one of three
+equal bands of logic.
 
 Gate level
 ----------

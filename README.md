@@ -187,7 +187,7 @@ and the trie root. Those runs had 6 or 8 threads, beside tests and synthesis:
 | `cay_update_engine` | full size, 1,125 pins, 68 um die (set by the pins), 8,481 cells, 956 um2 at 22 % | passed: 7,745 nets routed, none unrouted, no overflow, 0 DRC; setup +853.5 ps (WC), +1,125.2 ps (BC); hold +50.1 ps (WC), +46.9 ps (BC); recovery +1,241.9 ps and removal +39.4 ps (WC); 25 minutes, 5.0 GB | `make pnr-cay_update_engine PNR_CORES=8` |
 | `cay_trie_root` | full size, 2,504 pins, 140 um square die (set by the pins), 42,226 cells, 4,704 um2 at 25 % | passed at the second attempt: 40,915 nets routed, none unrouted, no overflow, 0 DRC after seven passes (10,025 after the first); setup +484.7 ps (WC), +889.6 ps (BC); hold +26.2 ps (WC), +30.2 ps (BC); recovery +1,126.4 ps and removal +46.2 ps (WC); 149 minutes with 6 threads, detailed routing 96 minutes, 15.3 GB. The first attempt, beside a two-core CI run, was stopped at 80 % of the first detailed routing pass | `make pnr-cay_trie_root PNR_CORES=6` |
 | `cay_trie_result` | 2,048 of 16,384 entries, 236 pins, 2 macros, 92 x 192 um die, 5,088 cells, 6,997 um2 at 41 % | passed at the second attempt, with hold repaired at a 50 ps margin: 1,233 nets routed, none unrouted, no overflow, 0 DRC; setup +882.6 ps (WC), +1,330.8 ps (BC); hold +37.2 ps (WC), +23.9 ps (BC); recovery +1,619.0 ps and removal +75.9 ps (WC); 17 minutes with 6 threads beside another layout, 3.8 GB. The first attempt, with no margin, missed hold by 28.9 ps (WC) and 8.0 ps (BC) from the slot data inputs to the macro write data pins | `make pnr-cay_trie_result PNR_CORES=6` |
-| `cay_resolve` | full size, 2,323 pins, 18 macros | never run | `make pnr-cay_resolve` |
+| `cay_resolve` | full size, 2,323 pins, 18 macros placed by `syn/macro_resolve.tcl`, 200 x 192 um die, 17,485 um2 at 47 % with the macros | not finished: placed and through clock tree synthesis in 54 minutes with 6 threads beside a CI run that had priority, setup +343.3 ps (WC), +652.8 ps (BC), hold +6.5 ps (WC), +0.4 ps (BC) after clock tree synthesis; the first attempt was in global routing when these figures were taken | `make pnr-cay_resolve PNR_CORES=6` |
 
 Gate level, on the netlist of the `small` build (one bank of 16 rules, 64 trie
 words per stage, 256 results, no source trie, ranges or counters). The method
