@@ -12,6 +12,7 @@ set cay_die_width [expr {[$cay_die dx] / double($cay_dbu)}]
 set cay_die_height [expr {[$cay_die dy] / double($cay_dbu)}]
 set cay_margin $::env(CAY_MACRO_MARGIN)
 set cay_file_gap $::env(CAY_FILE_GAP)
+set cay_rows 4
 
 # Sort the macros by master, then by name
 set cay_tall {}
@@ -29,8 +30,8 @@ foreach inst [$cay_block getInsts] {
 }
 set cay_tall [lsort -dictionary -index 0 $cay_tall]
 set cay_files [lsort -dictionary -index 0 $cay_files]
-if {[llength $cay_tall] != 2 || [llength $cay_files] % 4 != 0} {
-  error "resolve macros: expected 2 action macros and a multiple of 4 register files"
+if {[llength $cay_tall] != 2 || [llength $cay_files] % (2 * $cay_rows) != 0} {
+  error "resolve macros: expected 2 action macros and a multiple of [expr {2 * $cay_rows}] register files"
 }
 
 # Measure both masters
@@ -53,9 +54,8 @@ place_macro -macro_name [lindex $cay_tall 0 0] -location [list $cay_margin $cay_
 puts "cay: macro [lindex $cay_tall 1 0] at $cay_right_x $cay_tall_bottom R0"
 place_macro -macro_name [lindex $cay_tall 1 0] -location [list $cay_right_x $cay_tall_bottom] -orientation R0
 
-# Stack four register files in a column and split the width left between
+# Stack the register files four to a column and split the width left between
 # the action macros into equal bands
-set cay_rows 4
 set cay_pairs [expr {[llength $cay_files] / (2 * $cay_rows)}]
 set cay_inner [expr {$cay_die_width - 2 * ($cay_margin + $cay_tall_width)}]
 set cay_band [expr {($cay_inner - $cay_pairs * 2 * $cay_file_width) / ($cay_pairs + 1)}]
