@@ -619,14 +619,16 @@
     end
   endtask
 
-  // Read a table entry through READBACK
-  task automatic table_read(cay_table_e table_id, int unsigned index, int unsigned words,
-                            output logic [StagingBits-1:0] value, input bit clear = 1'b0);
+  // Push a READ command word and collect READBACK, with valid low when a command error ends it
+  task automatic read_raw(logic [31:0] command, int unsigned words,
+                          output logic [StagingBits-1:0] value, output bit valid,
+                          input int unsigned limit = 200000, input int unsigned interval = 4);
     logic [31:0] engine;
     logic [31:0] word;
     longint unsigned start;
     value = '0;
-    reg_write(RegCmd, cmd_word(OpRead, table_id, index, clear));
+    valid = 1'b0;
+    reg_write(RegCmd, command);
     start = cycle;
     forever begin
       reg_read(RegEngine, engine);
@@ -638,16 +640,24 @@
         reg_read(RegStatus, status);
         if ((status & 32'(CommandErrorMask)) != 0) return;
       end
-      if (cycle - start > 200000) begin
-        fail($sformatf("read-back valid never set for table %0d index %0d", table_id, index));
+      if (cycle - start > limit) begin
+        fail($sformatf("read-back valid never set after CMD 0x%08h", command));
         return;
       end
-      wait_cycles(4);
+      wait_cycles(interval);
     end
+    valid = 1'b1;
     for (int unsigned k = 0; k < words; k++) begin
       reg_read(RegReadbackBase + 12'(4 * k), word);
       value[32*k+:32] = word;
     end
+  endtask
+
+  // Read a table entry through READBACK
+  task automatic table_read(cay_table_e table_id, int unsigned index, int unsigned words,
+                            output logic [StagingBits-1:0] value, input bit clear = 1'b0);
+    bit valid;
+    read_raw(cmd_word(OpRead, table_id, index, clear), words, value, valid);
   endtask
 
   // Write one table image with its DATA words and CMD

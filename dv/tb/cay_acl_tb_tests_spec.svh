@@ -103,37 +103,6 @@
                     spec_banks - sum));
   endtask
 
-  // Push a raw READ and collect READBACK
-  task automatic spec_read_raw(logic [31:0] word, int unsigned words,
-                               output logic [StagingBits-1:0] value, output bit valid);
-    logic [31:0] engine;
-    logic [31:0] status;
-    logic [31:0] data;
-    longint unsigned start;
-    value = '0;
-    valid = 1'b0;
-    reg_write(RegCmd, word);
-    start = cycle;
-    forever begin
-      reg_read(RegEngine, engine);
-      if (engine[EngineReadback]) break;
-      if (!engine[EngineBusy]) begin
-        read_status(status);
-        if ((status & 32'(CommandErrorMask)) != 0) return;
-      end
-      if (cycle - start > 5000) begin
-        fail($sformatf("read-back valid never set after CMD 0x%08h", word));
-        return;
-      end
-      wait_cycles(2);
-    end
-    valid = 1'b1;
-    for (int unsigned k = 0; k < words; k++) begin
-      reg_read(RegReadbackBase + 12'(4 * k), data);
-      value[32*k+:32] = data;
-    end
-  endtask
-
   // Compare a READ with an image
   task automatic spec_expect_entry(cay_table_e table_id, int unsigned index,
                                    logic [StagingBits-1:0] expected, int unsigned words,
@@ -767,7 +736,7 @@
     reg_write(RegDataBase, a0);
     reg_write(RegDataBase + 12'd4, a1);
     reg_write(RegCmd, cmd_word(OpWrite, TableAction, 20, 1'b0) | reserved);
-    spec_read_raw(cmd_word(OpRead, TableAction, 20, 1'b0) | reserved, 2, readback, valid);
+    read_raw(cmd_word(OpRead, TableAction, 20, 1'b0) | reserved, 2, readback, valid, 5000, 2);
     check(valid && readback[63:0] == {a1, a0},
           $sformatf("action 20 read back 0x%016h (valid %0b), expected 0x%016h", readback[63:0],
                     valid, {a1, a0}));
@@ -840,7 +809,7 @@
 
     // Discard a READ behind an error
     note("READ discarded behind a command error");
-    spec_read_raw(cmd_word(OpRead, TableAction, 20, 1'b0), 2, readback, valid);
+    read_raw(cmd_word(OpRead, TableAction, 20, 1'b0), 2, readback, valid, 5000, 2);
     check(valid && readback[63:0] == {a1, a0}, "READ of action 20 failed ahead of the error");
     q.delete();
     push_raw_cmd(q, raw_cmd_word(4, TableAction, 20));
@@ -857,7 +826,7 @@
 
     // Drop a READ at a full FIFO
     note("READ dropped by a full FIFO under a drain");
-    spec_read_raw(cmd_word(OpRead, TableAction, 20, 1'b0), 2, readback, valid);
+    read_raw(cmd_word(OpRead, TableAction, 20, 1'b0), 2, readback, valid, 5000, 2);
     freeze_engine();
     reg_read(RegEngine, value);
     check(value[EngineReadback], $sformatf("ENGINE 0x%02h: read-back valid lost across a FLIP",
