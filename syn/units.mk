@@ -82,6 +82,10 @@ ifeq ($(DESIGN_NAME),cay_resolve)
   export MACRO_PLACEMENT_TCL = $(CAY_ROOT)/syn/macro_resolve.tcl
   export CAY_MACRO_MARGIN = 12
   export CAY_FILE_GAP = 8
+  # The counter flops reach the register file write data pins through short
+  # wires. Hold repair met them with no margin, and the routed wires left
+  # them 5.4 ps short at BC, so hold is repaired with a margin.
+  export HOLD_SLACK_MARGIN = 50
   export MACRO_ROWS_HALO_X = 6
 endif
 
