@@ -563,6 +563,243 @@ Times are the processor time of the simulation that Verilator reports. The
 machine was shared with a layout run, and the wall-clock time of one test
 reached 108 s.
 
+Requirements and their evidence
+-------------------------------
+
+Each obligation of the customer's requirements is listed below with the run
+that shows it and its status. Figures are copied from the section or document
+named, with the make target that measured them. An obligation is met only
+where that run checks it in full, and every other status says what is
+missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Obligation
+     - Evidence
+     - Status
+   * - Key front end with a valid/ready skid buffer and a 16-entry class
+       table that gives the bank mask
+     - ``make test``, ``frontend_unit`` and ``acl_spec_classes``
+     - Met
+   * - Source and destination tries, tree bitmap with 8-bit strides in 16
+       stages, 20-bit label and its length
+     - ``make test``, ``trie_unit``, ``trie_unit_macros`` and
+       ``acl_capacity_*``
+     - Met. Stage 0 is the root, held in flops, and stages 1 to 15 are SRAM
+       macros
+   * - A stage's SRAM enabled only while the walk continues
+     - None. The user guide states it (*Trie walk*), and no test or report
+       observes the enables
+     - Not shown, and not listed in Known issues
+   * - Port range encoder with 8 programmable ranges per port field
+     - ``make test``, ``acl_corners``, ``frontend_unit`` and
+       ``acl_spec_reset_values``
+     - Met
+   * - 16 banks of 128 entries, value and mask flops clocked only on writes
+     - ``make synth`` (*Results* of *Timing*), ``match_unit``
+     - Met by structure, with 2,088 clock gates at full size. No test
+       observes the gating
+   * - Operands isolated in the banks that the class mask leaves off
+     - ``make test``. ``match_unit`` and ``acl_spec_classes`` check only that
+       a disabled bank reports no match
+     - Not shown, and not listed in Known issues
+   * - Bank stages of at most 1.1 ns of logic
+     - ``make synth``, *Timing*, named paths and bank stages
+     - Met before placement for the logic. The compare stage holds 618 ps
+       of logic and 998 ps on the unplaced epoch net (1,616 ps in all). No
+       bank of 128 entries has been laid out
+   * - In-bank and cross-bank priority encoders, 2,048 x 64-bit action SRAM
+     - ``make test``, ``match_unit`` and the scoreboard of every top-level
+       test
+     - Met
+   * - Per-rule packet counters with read-modify-write bypass
+     - ``make test``, ``match_unit`` and ``acl_counters``
+     - Met
+   * - Valid bits for two epochs on trie words, results and rules, writes in
+       the next epoch only, one key slot per write
+     - ``make test``, ``acl_spec_epoch_bits``, ``acl_spec_slot_timing``,
+       ``acl_slot_adjacent`` and ``trie_unit``
+     - Met
+   * - FLIP, drain of the old epoch's keys through any backpressure, then
+       retire
+     - ``make test``, ``acl_flip_stall``, ``acl_flip_traffic`` and
+       ``engine_unit``. ``make formal``, ``cay_engine_epoch``
+     - Met. The proof assumes that results return within 8 cycles (Known
+       issues, Whole-block drain bound)
+   * - AXI4-Lite register window with a 64-deep command FIFO and error status
+     - ``make test``, ``acl_axi_*`` and ``acl_cmd_errors``. ``make formal``,
+       ``cay_window``
+     - Met
+   * - Source trie, range encoder and counters each left out alone
+     - None. ``make lint``, ``make elab`` and ``make test`` build only the
+       default build and the builds that leave out all three
+     - Not shown, and not listed in Known issues
+   * - The smallest build runs the full suite
+     - ``make test``, the ``_min`` tests
+     - Met for 42 of the 45 default top-level tests. Three of the four
+       capacity shapes run in the default build only
+   * - At least 0.98 keys per cycle with one word written every 64 cycles and
+       the sink always ready
+     - ``make test``, ``acl_throughput``
+     - Met, 0.9844 (18,900 keys in 19,200 cycles)
+   * - Exactly 1.0 keys per cycle with no updates
+     - ``make test``, ``acl_throughput``
+     - Met, 1.0000 (20,000 keys in 20,000 cycles)
+   * - Latency from key to result fixed at 44 cycles
+     - ``make test``, ``acl_throughput``, and the scoreboard of every
+       top-level test whenever the result queue is empty
+     - Met, 44 for all 39,104 results checked in ``acl_throughput``
+   * - At most 3.0 banks compared per lookup, rules split across 8 classes
+       and 16 banks
+     - ``make test``, ``acl_banks``. The figure is the BANKS register, which
+       ``acl_spec_classes`` checks against the model
+     - Met, 1.907
+   * - Full re-encode of 1,000 referenced prefixes with no key lost, stalled
+       beyond its slot or misclassified
+     - ``make test``, ``acl_reencode``
+     - Met, 179,434 keys in 183,420 cycles with 3,986 slots, none
+       misclassified
+   * - Key source with random gaps, sink with random backpressure, host model
+       with the encoder and image builders
+     - *Models*
+     - Met
+   * - Reference model as a linear search over the raw rules of the key's
+       epoch, lowest index first, with no labels
+     - *Models*, ``dv/tb/cay_tb_rules.svh``
+     - Met
+   * - Encoder example of fourteen prefixes, maximum lengths 7, 6 and 4
+     - ``make test``, ``host_model``
+     - Met, 7, 6 and 4
+   * - Every result equals the reference model's answer in its epoch
+     - ``make test``, the scoreboard of every top-level test
+     - Met, 101 of 101 tests passed (1,474 s in ``.ci/run``)
+   * - Results in key order, none lost or duplicated
+     - ``make test``, the scoreboard's tag check. ``make formal``,
+       ``cay_fifo`` and ``cay_frontend``
+     - Met
+   * - No key matches state from both epochs
+     - ``make test``, ``acl_reencode``, ``acl_flip_traffic`` and
+       ``acl_spec_epoch_bits``. ``make model``, pipeline model
+     - Met. A key accepted in the flip cycle is not pinned to the old epoch
+       at the ports (*Interface rules and their tests*)
+   * - /0 and /128 prefixes
+     - ``make test``, ``acl_corners``, ``trie_unit`` and
+       ``acl_small_classify``
+     - Met
+   * - Nesting deeper than the label budget, rejected by the host
+     - ``make test``, ``host_model`` (21 nested prefixes rejected by every
+       scheme, 20 accepted)
+     - Met
+   * - Epoch flip under a sustained sink stall
+     - ``make test``, ``acl_flip_stall``
+     - Met
+   * - Port ranges touching 0 and 65535
+     - ``make test``, ``acl_corners``
+     - Met
+   * - A write to a node that a key reads in the same cycle
+     - ``make test``. ``trie_unit`` rewrites nodes, leaf records, results
+       and roots on a key's path with keys up to two cycles either side of
+       the slot. ``acl_slot_adjacent`` writes actions, results and rules
+     - Met in the trie testbench. No top-level test writes a trie word or
+       root under keys that read it
+   * - Reset in mid-traffic (the block has one clock domain and one reset)
+     - ``make test``, ``acl_reset_traffic`` (in traffic, in an update and in
+       a drain), ``acl_axi_reset`` and ``acl_spec_reset_values``
+     - Met
+   * - An access in the first cycle after reset ends
+     - ``make test``. ``acl_reset_traffic`` and ``acl_first_keys`` offer a
+       key, a read and a write from the first cycle and check that all three
+       are taken in the first open cycle. ``acl_axi_reset`` checks that
+       cycle and an access offered only in it
+     - Met, taken 2,049 cycles after release (2 without counters)
+   * - No port accepts a transfer while its logic is in reset
+     - ``make test``, ``acl_axi_reset`` and the key source and result sink
+       checks in reset. ``make gate-reset``
+     - Met
+   * - Interface specification with the outcome wherever requests meet
+     - Interface specification, *Where requests meet*. *Interface rules and
+       their tests*
+     - Met. Four rules are not checked at the ports, as listed there
+   * - Register header where software sees the block
+     - ``sw/include/cay_acl_regs.h``
+     - Present. No test compiles it or compares it with the register map
+   * - Verilator ``-Wall`` and slang on each build, every waiver with a
+       reason
+     - ``make lint``
+     - Met on the default, smallest, ``small`` and macro builds (461 s in
+       ``.ci/run``)
+   * - No unintended latch, combinational loop, undriven or multiply driven
+       net
+     - ``make elab``
+     - Met (233 s in ``.ci/run``)
+   * - RTL house rules that no tool checks (one module per file, assertions
+       on handshakes and FIFOs, no loop that searches a RAM, no divide)
+     - None beyond ``make lint`` and ``make elab``
+     - Not checked by any target
+   * - Self-checking unit and top-level tests from random initial state, with
+       assertions on and fixed seeds
+     - ``make test``
+     - Met, 101 of 101 tests passed
+   * - Coverage of at least 90 % of lines and branches, every cover point,
+       every exclusion with a reason
+     - ``make coverage`` after ``make test`` (*Coverage*)
+     - Met, 452 of 452 lines and 246 of 248 branches (99.2 %), every cover
+       point hit, no exclusion
+   * - SymbiYosys proofs, each property also run as SVA in Verilator
+     - ``make formal``. ``make test``, ``formal_sim``
+     - Met, 6 of 6 unbounded proofs passed
+   * - 30 mutants, half on control lines, in one table, at most two waived
+     - ``make mutants``
+     - Met, 28 killed and 2 proved equivalent by eqy (M04, M21), none
+       waived, 15 on control lines
+   * - CI within half an hour
+     - ``.ci/run``
+     - Missed, 1,967 s on six cores (Known issues, CI run time and CI on two
+       cores)
+   * - Design review table
+     - Design review
+     - Met, 30 findings, each with the test or run that covers it
+   * - Murphi models of the commands and the pipeline, each under five
+       minutes, with what they leave out
+     - ``make model``, Update protocol models
+     - Met, 45,889 states in about 1 s and 490,369 states in 60 s to 105 s
+   * - Each model counterexample becomes a test
+     - Update protocol models, *Counterexamples*
+     - Not shown. The table names no test for its twelve cases, and Known
+       issues does not list it
+   * - Layout of every unit, all nets routed, no router DRC violation, no
+       negative setup or hold slack at WC and BC
+     - ``make pnr``, see *Layout*
+     - See *Layout*. Eight units pass, with the tightest setup at +313.2 ps
+       (``cay_trie_stage``, WC) and the tightest hold at +18.3 ps
+       (``cay_key_frontend``, BC). ``cay_resolve`` has not finished, with
+       setup +343.3 / +652.8 ps and hold +6.5 / +0.4 ps after clock tree
+       synthesis (``make pnr-cay_resolve``). Missed (Known issues, Layout)
+   * - Separate minimum and maximum delays on every port
+     - ``make pnr``, see *Layout*, pass criteria
+     - See *Layout*. Met in the eight units that passed
+   * - Full-size design synthesized and timed at 450 MHz
+     - ``make synth``
+     - Met before placement, +482 ps register to register, +611 ps input to
+       register, +1,317 ps register to output
+   * - Every timing exception with a reason
+     - ``syn/cay_acl.sdc``
+     - Met. The constraints hold no exception
+   * - The synthesized netlist passes one top-level test
+     - ``make gate-test``
+     - Met on the ``small`` build only, ``small_classify`` with 3,008
+       results and no mismatch
+   * - The netlist, started from X in Icarus, leaves reset with every control
+       output known
+     - ``make gate-reset``
+     - Met on the ``small`` build only, which has no counters, source trie
+       or ranges
+   * - Every feature built, no known data corruption or hang
+     - Known issues
+     - Met. No item reports a missing feature, data corruption or a hang
+
 Reduced build test
 ------------------
 
