@@ -84,6 +84,13 @@ Targets and checks
        rule index, and the array the clear bit only in assertions, so
        synthesis leaves those pins of the unit unconnected. The data and
        read-back ports carry only bits that the unit uses.
+   * - Logic in no layout run
+     - ``make pnr`` lays out the children of the array and of each label
+       trie, but not the logic those two modules hold around their children,
+       and not the top level. That logic (slot register copies, key assembly,
+       the rule valid read select, read-back merges and the nets between the
+       units) is timed only by ``make synth``, before placement and without
+       wires. The verification guide lists it in section Layout.
    * - Slot load path across the units
      - The engine's load enable and next operation reach the slot registers
        of eight table groups combinationally. The path starts at the

@@ -1871,7 +1871,12 @@ No path from ``key_i`` leaves the front end.
 
 In the compare stage the key's epoch register drives 641 pins in the 128
 entries (580 fF), which takes 1.0 ns before placement. Every bank stage holds
-less than 1.1 ns of logic, so the banks keep one cycle per stage. The write
+at most 629 ps of logic (the entry write), so the banks keep one cycle per
+stage and meet the 1.1 ns per stage of the requirements for logic. That is all
+that has been shown. The compare stage arrives at 1,616 ps, of which 998 ps is
+the unplaced epoch net, and no bank of 128 entries has been laid out (``make
+pnr`` lays out 8 entries), so the delay of that net on the die is not known.
+The write
 data of a rule reaches its entries through a register in each bank, loaded at
 the assembly step, so that the slot register drives 16 bank registers instead of
 2,048 entries. The bank figures come from the bank run, which the change
@@ -1923,6 +1928,24 @@ laid out alone. Units without a size parameter are laid out at full size. The
 trie stage and the trie result table are laid out with one row of macros
 instead of four or eight, because only the row select differs, and the rule
 bank with 8 of its 128 entries, which are all alike.
+
+``PNR_UNITS`` names the children of ``cay_tcam_array`` and ``cay_label_trie``
+but not these two modules, and not the top level, so the following logic is
+in no layout run:
+
+* the array's logic around its banks: the search key assembly with the label
+  cover masks, the count of enabled banks, the control and tag registers of
+  the operand and hit steps, the array's slot register copy, the rule slot
+  decode that hands a slot to its bank, and the bank select registers and mux
+  of the two-step rule valid read,
+* the label trie's logic around its root, stages and result table: the near
+  and far slot register copies and the read-back merge,
+* the top level (``cay_acl``): the read-back merge of all units and the nets
+  between the units, among them the engine's load enable to the eight slot
+  register copies.
+
+This logic is timed only by ``make synth``, before placement and without
+wires.
 
 Each unit takes the slot control (25 bits) and only the data bits of its own
 tables, and returns read-back data only as wide as its widest table image.
