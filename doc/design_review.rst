@@ -157,6 +157,12 @@ port, but the ASAP7 register-file macro has separate read and write clocks,
 addresses and enables in its Liberty and LEF views. The project's own
 simulation model follows those views.
 
+The plan reviewed here already held the root of each trie in flops as stage 0,
+ahead of 15 SRAM stages, where the requirements place all 16 stages in
+stage-local SRAM. The root is a single word that every key reads. This is a
+deviation from the requirements rather than a finding of the review, so it has
+no row in the table, and Known issues lists it under Trie stages.
+
 Rule write path
 ---------------
 

@@ -140,6 +140,39 @@ Targets and checks
        (``acl_flip_stall``) and in the protocol model, but the formal proof
        of the engine assumes results return within 8 cycles. A proof with
        the full bound did not close in 15 minutes.
+   * - Trie stages
+     - Deviation. The requirements place all 16 trie stages in stage-local
+       SRAM macros. Stage 0, the root, is held in flops with one copy per
+       epoch, and only stages 1 to 15 are SRAM. The root is a single word
+       that every key reads.
+   * - SRAM enable of a trie stage
+     - Not shown. No test or report observes the chip enables of the stage
+       macros, so the rule that a stage's SRAM is enabled only while the walk
+       continues has no evidence beyond the user guide.
+   * - Operand isolation in disabled banks
+     - Not shown. ``match_unit`` and ``acl_spec_classes`` check only that a
+       bank left off by the class mask reports no match, not that its
+       operands are held.
+   * - Builds with one option left out
+     - Not built. ``make lint``, ``make elab`` and ``make test`` build the
+       default build with all three options on and the smallest builds with
+       all three off. No make target builds ``SrcTrieEn``, ``PortRangeEn`` or
+       ``CountersEn`` off alone, so such a build has never been linted,
+       elaborated or simulated.
+   * - Smallest build and the full suite
+     - The smallest build runs 42 of the 45 default top-level tests. Only one
+       of the four capacity shapes (``acl_capacity_min``, one host per /64)
+       runs in it, and ``frontend_unit`` has no smallest-build variant.
+   * - Slot write under a key at the top level
+     - A write to a node that a key reads in the same cycle is shown only in
+       ``trie_unit``, on nodes, leaf records, results and roots.
+       ``acl_slot_adjacent`` rewrites actions, result entries and rules under
+       keys, but no top-level test rewrites a trie word or a root that keys
+       are reading.
+   * - Register header
+     - ``sw/include/cay_acl_regs.h`` is compiled by no make target, and
+       nothing compares it with the register map of the interface
+       specification.
    * - Register window testbench
      - The window has no testbench of its own. It is covered by the
        top-level tests and by the formal proof of its STATUS, flush and

@@ -42,7 +42,8 @@ Units
    * - Label trie (two)
      - ``cay_label_trie``
      - 16-stage tree-bitmap walk with 8-bit strides, leaf records and skip
-       bytes over stage-local SRAM, then the result table
+       bytes, with the root in flops (stage 0) and stages 1 to 15 in
+       stage-local SRAM, then the result table
    * - Port range encoder
      - ``cay_port_range``
      - 8 inclusive ranges per port field and epoch, two 8-bit vectors
@@ -273,8 +274,10 @@ Build options
 -------------
 
 ``SrcTrieEn``, ``PortRangeEn`` and ``CountersEn`` remove the source trie, the
-range encoder and the counters. The smallest build removes all three and runs
-the full test suite. Without the source trie, the host must reject rules with
+range encoder and the counters. The make targets build only the default build
+and the smallest build, which removes all three, so a build that removes one
+of them alone has not been checked. The smallest build runs the top-level
+suite except three of the four capacity shapes. Without the source trie, the host must reject rules with
 a source prefix other than ``::/0``. Without ranges it must express every port
 condition as one ternary pattern on the port bits. The parameters
 ``TrieWords`` and ``TrieResults`` reduce the trie memories for layout runs

@@ -191,8 +191,8 @@ gate-level netlist of that build must pass.
        under an ancestor against a rule on a zero-extended descendant label,
        single prefix and only child
    * - ``acl_slot_adjacent``
-     - Keys in the cycles around a slot that rewrites the node or rule they
-       read
+     - Keys in the cycles around a slot that rewrites the action, result
+       entry or rule they read. No trie word or root is rewritten
    * - ``acl_counters``
      - Exact counts, READ-clear at every offset, counter cleared before an
        index is reused
@@ -362,7 +362,8 @@ build.
      - Exact
    * - Keys before a slot see the old entry and keys after it the new one
        (Where requests meet)
-     - ``acl_slot_adjacent``, ``acl_counters``
+     - ``acl_slot_adjacent``, ``acl_counters``. Trie words and roots only in
+       ``trie_unit``
      - Exact
    * - Command codes, invalid and range errors, absent tables, halt and
        discard, recovery (Errors)
@@ -587,12 +588,12 @@ missing.
        stages, 20-bit label and its length
      - ``make test``, ``trie_unit``, ``trie_unit_macros`` and
        ``acl_capacity_*``
-     - Met. Stage 0 is the root, held in flops, and stages 1 to 15 are SRAM
-       macros
+     - Met with a deviation. Stage 0 is the root, held in flops, and stages
+       1 to 15 are SRAM macros (Known issues, Trie stages)
    * - A stage's SRAM enabled only while the walk continues
      - None. The user guide states it (*Trie walk*), and no test or report
        observes the enables
-     - Not shown, and not listed in Known issues
+     - Not shown (Known issues, SRAM enable of a trie stage)
    * - Port range encoder with 8 programmable ranges per port field
      - ``make test``, ``acl_corners``, ``frontend_unit`` and
        ``acl_spec_reset_values``
@@ -604,7 +605,7 @@ missing.
    * - Operands isolated in the banks that the class mask leaves off
      - ``make test``. ``match_unit`` and ``acl_spec_classes`` check only that
        a disabled bank reports no match
-     - Not shown, and not listed in Known issues
+     - Not shown (Known issues, Operand isolation in disabled banks)
    * - Bank stages of at most 1.1 ns of logic
      - ``make synth``, *Timing*, named paths and bank stages
      - Met before placement for the logic. The compare stage holds 618 ps
@@ -635,11 +636,13 @@ missing.
    * - Source trie, range encoder and counters each left out alone
      - None. ``make lint``, ``make elab`` and ``make test`` build only the
        default build and the builds that leave out all three
-     - Not shown, and not listed in Known issues
+     - Not shown (Known issues, Builds with one option left out)
    * - The smallest build runs the full suite
      - ``make test``, the ``_min`` tests
-     - Met for 42 of the 45 default top-level tests. Three of the four
-       capacity shapes run in the default build only
+     - Partly met. 42 of the 45 default top-level tests run in it. Three of
+       the four capacity shapes run in the default build only, and
+       ``frontend_unit`` has no smallest-build variant (Known issues,
+       Smallest build and the full suite)
    * - At least 0.98 keys per cycle with one word written every 64 cycles and
        the sink always ready
      - ``make test``, ``acl_throughput``
@@ -703,7 +706,8 @@ missing.
        and roots on a key's path with keys up to two cycles either side of
        the slot. ``acl_slot_adjacent`` writes actions, results and rules
      - Met in the trie testbench. No top-level test writes a trie word or
-       root under keys that read it
+       root under keys that read it (Known issues, Slot write under a key at
+       the top level)
    * - Reset in mid-traffic (the block has one clock domain and one reset)
      - ``make test``, ``acl_reset_traffic`` (in traffic, in an update and in
        a drain), ``acl_axi_reset`` and ``acl_spec_reset_values``
@@ -724,7 +728,8 @@ missing.
      - Met. Four rules are not checked at the ports, as listed there
    * - Register header where software sees the block
      - ``sw/include/cay_acl_regs.h``
-     - Present. No test compiles it or compares it with the register map
+     - Present. No make target compiles it or compares it with the register
+       map (Known issues, Register header)
    * - Verilator ``-Wall`` and slang on each build, every waiver with a
        reason
      - ``make lint``
