@@ -252,6 +252,14 @@ Test infrastructure
      - The Murphi models leave out the range error, counter READ-clear,
        back-to-back updates, AXI timing, reset and key contents, as
        ``protocol_model.rst`` explains.
+   * - Model counterexamples
+     - Two of the twelve counterexamples of the protocol models are checked
+       only by their rule. No test drops the last DATA word of a retire
+       write and then accepts its WRITE before an early clear, and no test
+       clears STATUS while a WRITE waits for a held slot. Two more cannot be
+       seen at the ports (a key in the flip cycle, the slot bus hold). The
+       update protocol models document names the test or the reason for each
+       case in section Counterexamples.
    * - Reduced build test (``acl_small_classify``)
      - The host places trie words and results from the bottom of each
        table, so keys walk only the lowest few words of each stage and the

@@ -154,16 +154,19 @@ specification must state them, and the RTL must follow them.
 Counterexamples
 ---------------
 
-Each counterexample below is a directed test for the testbench. The rule in the
-last column is the one whose removal gives the counterexample.
+Each counterexample below is a directed case for the testbench. The rule in the
+first column is the one whose removal gives the counterexample, and the last
+column names the tests that cover the case in ``make test`` or says why the
+ports cannot show it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 40 38
+   :widths: 18 28 27 27
 
    * - Case and rule
      - Stimulus
      - Expected, and seen without the rule
+     - Test
    * - Half-staged word after an early clear (flush on clear)
      - DATA 0, DATA 1 and WRITE fill the FIFO, the next DATA overflows. The
        engine discards DATA 0. The host clears the status while DATA 1 and the
@@ -172,17 +175,25 @@ last column is the one whose removal gives the counterexample.
        accepted once the FLIP leaves, and the clear during the drain.
      - The clear flushes the FIFO and no table changes. Without the flush the
        WRITE puts a zero or stale word into the node.
+     - ``acl_axi_status_clear`` (an overflow under a drain cleared, the FIFO
+       emptied and the pushes behind the clear kept) and ``engine_unit`` (an
+       early clear with entries queued behind a drain). No test drops a retire
+       DATA word and then accepts its WRITE
    * - Write behind a lost command (halt on error)
      - DATA 0, two bad commands, DATA 1 dropped as overflow, then WRITE.
      - The WRITE is discarded and the discarded bit is set. Without the halt
        the node is written with a zero or stale word 1, and a later FLIP
        runs with the delete mark lost.
+     - ``acl_cmd_errors`` (WRITEs and a FLIP behind an invalid table discarded,
+       with invalid and discarded set) and ``engine_unit``
    * - FLIP behind a slot (FLIP waits until no slot is held)
      - With no keys, write the first table, send FLIP at once, run a second
        update that leaves that table alone, then FLIP again.
      - Keys after the second FLIP see the written value. Without the wait the
        retire copy runs before the marker lands, and those keys see the old
        value.
+     - ``acl_flip_behind_write`` (each double-buffered table, a rule and an
+       action) and ``engine_unit``
    * - FLIP that the host cannot see (commands wait at the FIFO head)
      - An overflow is raised while FLIP waits for a held slot. The host reads
        the epoch when it sees the error and again when the engine is idle.
@@ -190,39 +201,64 @@ last column is the one whose removal gives the counterexample.
        resent once. With a command register in front of the bus the FLIP runs
        after the early read, and a host that trusts that read flips back to an
        epoch without the new node.
+     - ``acl_flip_stall`` (a FLIP behind an overflow discarded, the epoch read
+       once the engine is idle, the whole update sent again). ``engine_unit``
+       checks in every cycle that a WRITE, READ or FLIP stays at the FIFO head
+       while a slot is held
    * - Zeroed word under a waiting WRITE (staging copied when the WRITE leaves
        the FIFO)
      - A rule WRITE waits for the bus while an overflow is raised, and the host
        clears the status before the slot frees.
      - The WRITE is flushed or discarded. With a command register it starts
        after the flush and writes a zeroed word.
+     - ``engine_unit`` checks in every cycle that a WRITE stays at the FIFO
+       head while a slot is held, and compares every slot with the staging data
+       of its pop. No test clears STATUS while a WRITE waits for a held slot
    * - Read-back taken too early (host waits for read-back valid)
      - A READ is pushed after commands that overflowed, and the host reads the
        data register at once.
      - The host must wait for read-back valid or an error. Without the wait it
        reads data that no READ captured.
+     - ``acl_axi_readback_meet`` (read-back valid clear from the push until the
+       capture) and ``acl_spec_cmd_decode`` (a READ dropped at a full FIFO)
    * - Stale read-back valid (a dropped READ clears read-back valid)
      - After a completed READ, the FLIP is discarded, and the next READ is
        dropped as an overflow.
      - Read-back valid is clear and the host recovers. Without the rule it
        stays set, and the host takes the first READ's data.
+     - ``acl_spec_cmd_decode`` (read-back valid of a completed READ cleared by
+       a READ dropped at a full FIFO under a drain) and the register model of
+       ``acl_axi_random``
    * - Host stuck on a discarded READ (host also watches the error bits)
      - A READ is discarded because an error bit is set.
      - The host sees the error and recovers. A host that waits on read-back
        valid alone waits for ever.
+     - ``acl_spec_cmd_decode`` (a READ discarded behind an invalid opcode
+       leaves read-back valid clear, and STATUS shows the error)
    * - Key in a slot cycle (slots planned a cycle ahead)
      - A slot is granted while ``key_ready`` is high and a key is valid in the
        next cycle.
      - No key is accepted in the slot cycle. Without planning, the key and the
        marker meet in the first stage.
+     - ``acl_spec_slot_timing`` (``key_ready_o`` low in exactly the slot cycle
+       with a key offered in every cycle) and ``frontend_unit``
    * - Result queue overflow (credits count keys in the pipeline)
      - Keys on every cycle with the sink stalled.
      - Admission stops after 3 keys. With credits from free queue places only,
        a fourth key is admitted and its result is lost.
+     - ``acl_spec_credits`` (exactly 64 keys accepted under a stalled sink)
    * - Retire before the drain (FLIP waits for the drain)
      - A key is accepted in the FLIP cycle, right after a first-table write.
      - The key sees its own epoch's copy. Without the drain the retire copy
        overwrites that copy before the key reads it.
+     - Not checkable at the ports for the key accepted in the flip cycle,
+       because that cycle cannot be seen there. ``acl_flip_traffic`` and
+       ``acl_flip_stall`` check that keys accepted before the FLIP still see
+       the old rules, and ``RetireDrained_P`` of ``make formal`` covers the
+       retire
    * - Bus released early (bus held until the marker passes every table)
      - A second-table write with the bus held 4 cycles.
      - The marker finds the bus released before it reaches stage 3.
+     - Not checkable at the ports, because the hold is internal. The top-level
+       assertion ``SlotHeldStable_A`` in every top-level test and
+       ``BusStableWhileHeld_P`` of ``make formal`` check it

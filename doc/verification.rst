@@ -771,9 +771,13 @@ missing.
      - ``make model``, Update protocol models
      - Met, 45,889 states in about 1 s and 490,369 states in 60 s to 105 s
    * - Each model counterexample becomes a test
-     - Update protocol models, *Counterexamples*
-     - Not shown. The table names no test for its twelve cases, and Known
-       issues does not list it
+     - ``make test``, the tests named in the last column of Update protocol
+       models, *Counterexamples*
+     - Partly met. Ten of the twelve cases have tests, of which two (the
+       half-staged word and the zeroed word under a waiting WRITE) check the
+       rule without the counterexample's stimulus. The other two cannot be
+       seen at the ports and are covered by an assertion and ``make formal``
+       (Known issues, Model counterexamples)
    * - Layout of every unit, all nets routed, no router DRC violation, no
        negative setup or hold slack at WC and BC
      - ``make pnr``, see *Layout*
