@@ -2,10 +2,11 @@ Coverage
 ========
 
 Code coverage is measured with Verilator on the top-level testbench
-``cay_acl_tb`` in two builds: the default build and the smallest build, where
-the source trie, the port ranges and the counters are left out
-(``rtl/cay_acl_min.f``). Together the two builds elaborate both arms of every
-build option, so no line is excluded for being absent from one build. The
+``cay_acl_tb`` in the default build and the smallest build, where the source
+trie, the port ranges and the counters are left out (``rtl/cay_acl_min.f``).
+Together the two builds elaborate both arms of every build option, so no line
+is excluded for being absent from one build. The one test of the ``small``
+build (``acl_small_classify``) is counted as well. The
 macro-tiled SRAM wrappers (``CAY_USE_MACROS``) are not elaborated in either
 build and have no coverage points. The ``wrappers_macros`` and
 ``trie_unit_macros`` tests of ``make test`` exercise them. The wrappers
@@ -20,8 +21,8 @@ needs no build of its own, and the tests run with assertions on exactly as
 they do for their pass or fail verdict. Toggle coverage is off. Verilator
 counts a point for every procedural block and for every arm of an ``if``, a
 ``case`` or a conditional operator inside one. Continuous assignments carry no
-points. Every ``CAY_COVER`` property in the RTL becomes a user point, and
-these are the cover points of the test plan.
+points. Every ``CAY_COVER`` property in the RTL becomes a user point. These
+properties are the cover points of the test plan, and there is no other kind.
 
 Running coverage
 ----------------
@@ -75,9 +76,11 @@ Result
 ------
 
 The figures below were printed by ``make coverage COVERAGE_ARGS=--reuse`` in
-a run of ``.ci/run`` on a clean clone, over the data of the 53 tests of
-``cay_acl_tb`` (both builds) and ``cay_wrappers_tb`` in ``make test``, which
-all passed. The merge and the report took 1 s.
+the six-core run of ``.ci/run`` on the current tree (Verification, Continuous
+integration). They cover the data of 90 tests of ``make test``, which all
+passed: 88 of ``cay_acl_tb`` (45 in the default build, 42 in the smallest and
+``acl_small_classify`` in the ``small`` build) and the two of
+``cay_wrappers_tb``. The merge and the report took 1 s.
 
 .. list-table::
    :header-rows: 1
@@ -88,12 +91,12 @@ all passed. The merge and the report took 1 s.
    * - ``cay_tcam_bank.sv``
      - 11 of 11
      - 8 of 10 (80.0%)
-   * - The other 22 files
-     - 441 of 441
-     - 238 of 238
+   * - The other 23 files
+     - 430 of 430
+     - 264 of 264
    * - Total
-     - 452 of 452 (100.0%)
-     - 246 of 248 (99.2%)
+     - 441 of 441 (100.0%)
+     - 272 of 274 (99.3%)
 
 Both totals are above 90%. Two branch arms are not reached:
 
@@ -111,6 +114,29 @@ Both totals are above 90%. Two branch arms are not reached:
      - Update clock running with ``request_i`` low
      - None in the suite, for the same reason.
 
-Every one of the 15 cover points is hit. ``ReadPushMeetsSet_C`` is reached by
-``acl_axi_readback_meet`` and ``PushPopFull`` by the directed cases of the
-``wrappers`` test.
+Every one of the 15 cover points is hit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Unit
+     - Hits
+   * - ``FullSeen``, ``PushPopFull``, ``FlushBusy``
+     - ``cay_fifo``
+     - 1,958,016, 44,818, 1,577
+   * - ``CreditsExhausted_C``, ``SlotWithKeyWaiting_C``, ``ClassHit_C``
+     - ``cay_key_frontend``
+     - 635,619, 77,176, 573,909
+   * - ``SrcMatch_C``, ``DstMatch_C``, ``RangeRead_C``
+     - ``cay_port_range``
+     - 680,069, 670,634, 218
+   * - ``DropWhenFull_C``, ``ReadPushMeetsSet_C``, ``SetMeetsClear_C``
+     - ``cay_reg_window``
+     - 2,267, 2, 6
+   * - ``FlipBehindSlot_C``, ``DataWhileHeld_C``, ``DiscardWhileHeld_C``
+     - ``cay_update_engine``
+     - 660, 2,146,437, 97
+
+``ReadPushMeetsSet_C`` is reached by ``acl_axi_readback_meet`` and
+``PushPopFull`` by the directed cases of the ``wrappers`` test.

@@ -30,9 +30,11 @@ proofs. A proof passes only when SymbiYosys reports PASS. A counterexample, an
 undecided induction step, a crash or a time-out (30 minutes, or
 ``FORMAL_TIMEOUT`` seconds) is a failure, and the script then exits non-zero.
 The proofs run side by side, one per core (``FORMAL_JOBS`` sets the count).
-In the last ``make formal`` run, on six cores shared with other work, all six
-proofs passed and the whole run took 96 s. The table gives the wall time of
-each proof in that run, with all six running at once.
+The last ``make formal`` ran in ``.ci/run`` on six cores, at ``nice`` 10 beside
+``make test``, and all six proofs passed in 505 s. An earlier ``make formal``
+alone on the same six cores, shared with other work, ran the same RTL and
+proofs in 96 s. The table gives the wall time of each proof in both runs, with
+all six running at once.
 
 Every wrapper reads the RTL with ``SYNTHESIS`` defined, which removes the
 units' own assertions, because Yosys does not read SVA implications. Those
@@ -46,42 +48,49 @@ assertions still run in every simulation.
      - Engine
      - Depth
      - Sizes
-     - Last ``make formal``
+     - ``make formal`` in ``.ci/run``
+     - ``make formal`` alone
    * - ``cay_fifo``
      - ``cay_fifo``
      - abc pdr
      - Unbounded
      - ``Depth`` 4, ``Width`` 3
+     - PASS, 25 s
      - PASS, 28 s
    * - ``cay_frontend``
      - ``cay_key_frontend``
      - abc pdr
      - Unbounded
      - Full size, 64 credits
+     - PASS, 429 s
      - PASS, 41 s
    * - ``cay_engine_epoch``
      - ``cay_update_engine``
      - abc pdr
      - Unbounded
      - ``TrieWords`` 4, ``TrieResults`` 8, results within 8 cycles
+     - PASS, 505 s
      - PASS, 96 s
    * - ``cay_engine_slot``
      - ``cay_update_engine``
      - smtbmc yices, k-induction
      - Unbounded (induction at k = 4)
      - As ``cay_engine_epoch``, one slot register of 1,040 data bits
+     - PASS, 42 s
      - PASS, 43 s
    * - ``cay_axi_buffer``
      - ``cay_axi_buffer``
      - abc pdr
      - Unbounded
      - ``Width`` 34
+     - PASS, 13 s
      - PASS, 6 s
    * - ``cay_window``
      - ``cay_reg_window``
      - abc pdr
      - Unbounded
      - Full size, 64-entry command FIFO
+     - PASS, 75 s
      - PASS, 44 s
 
 Command FIFO
@@ -381,9 +390,10 @@ each AXI request until it is taken. The channel buffer runs at a width of 8
 bits with random enable, valid and ready, and its requests are not held,
 because the buffer does not need it.
 
-In the last run (``python3 dv/run_tests.py formal_sim --jobs 1``, the
-runner of ``make test``, at the test's fixed seed), ``formal_sim`` passed in
-53 s, of which 52 s was the build. It printed these counts:
+In a run of ``make test TEST_ARGS="--jobs 1 formal_sim"`` at the test's fixed
+seed, ``formal_sim`` passed in 53 s, of which 52 s was the build. It printed
+these counts, and the six-core ``.ci/run`` of the current tree (``make test``)
+printed the same:
 
 .. list-table::
    :header-rows: 1

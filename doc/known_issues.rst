@@ -21,14 +21,15 @@ Targets and checks
        path runs from a block input to a block output. The layout of the
        whole block has not been timed (see Layout below).
    * - Timing margin of the trie stages
-     - ``make synth`` (slow corner, before placement) shows the trie data
-       cycle at 1,194 ps from the macro read data (+1,020 ps slack) and the
-       access cycle at 1,397 ps (+775 ps), of which 547 ps is one gate
-       driving the address pins of 16 macros. After clock tree synthesis of
-       the 256-word stage in ``make pnr``, the access path met with +22.1 ps
-       in the earlier floorplan and +249.0 ps with the macros in facing
-       columns. The margin must be checked again on a routed full-size
-       stage.
+     - The last ``make synth`` (slow corner, before placement, on the current
+       RTL with the slot registers in the units and the registered AXI
+       channels) shows the trie data cycle at 1,195 ps from the macro read
+       data (+993 ps slack) and the access cycle at 1,369 ps (+803 ps), of
+       which 532 ps is one gate driving the address pins of 16 macros. After
+       clock tree synthesis of the 256-word stage in ``make pnr``, the access
+       path met with +22.1 ps in the earlier floorplan and +249.0 ps with the
+       macros in facing columns. The margin must be checked again on a routed
+       full-size stage.
    * - Layout (``make pnr``)
      - Missed. On the current RTL eight units pass: the rule bank (8
        entries), the trie stage (64 words), the port range encoder, the key
@@ -75,7 +76,8 @@ Targets and checks
        gate-level build had failed since the preload was added. The 64-word
        trie stages now map to four ``fakeram7_64x256`` macros each. A
        deliberate fault in the compare of destination label bit 1, planted
-       on a copy of the netlist, was not caught, because that bit counts
+       on a copy of the netlist of the RTL before the registered AXI
+       channels, was not caught, because that bit counts
        only for labels of 19 or 20 bits and ``small_classify`` makes shorter
        ones. An inverted result bit on a copy was caught.
    * - Slot control bits read only by assertions
@@ -137,9 +139,11 @@ Targets and checks
        against 145 s to 201 s for the other ``cay_trie_tb`` mutants.
    * - Whole-block drain bound
      - The drain bound of 44 + 64 + 1 cycles is checked in simulation
-       (``acl_flip_stall``) and in the protocol model, but the formal proof
-       of the engine assumes results return within 8 cycles. A proof with
-       the full bound did not close in 15 minutes.
+       (``acl_flip_stall`` in ``make test``) and in the pipeline model
+       (``make model``), but the proof of the engine in ``make formal``
+       assumes that results return within 8 cycles. A proof with the full
+       bound did not close in 15 minutes. No make target runs that proof,
+       and its command and run are not recorded.
    * - Trie stages
      - Deviation. The requirements place all 16 trie stages in stage-local
        SRAM macros. Stage 0, the root, is held in flops with one copy per
@@ -189,19 +193,23 @@ Test infrastructure
      - Status and reason
    * - Prefix changes at capacity
      - Prefixes are added and deleted in place and labels stay stable. On
-       all four 8,192-prefix shapes every single-prefix change committed
-       (``host_model``, 60 per shape, and the ``acl_churn_*`` tests, 30 per
-       shape in each build). This relies on the host leaving 256 words free
-       in each stage at the initial load. Packed full, the clustered shape
-       (stages 3 to 5 at 1,024 of 1,024 words) rejected most changes, and
-       with 128 words left free it rejected 35 of 200, because a block of 45
-       to 57 nodes found no free run. The limit is the host's placement, not
-       the hardware: the shape needs about 4,020 of 15,360 words.
+       all four 8,192-prefix shapes every single-prefix change committed in
+       ``make test`` (``host_model``, 60 per shape, and the ``acl_churn_*``
+       tests, 30 per shape in each build). This relies on the host leaving
+       256 words free in each stage at the initial load. Packed full, the
+       clustered shape (stages 3 to 5 at 1,024 of 1,024 words) rejected most
+       changes, and with 128 words left free it rejected 35 of 200, because
+       a block of 45 to 57 nodes found no free run. These two runs changed
+       the host's margin, which no make target does, and their commands are
+       not recorded. The limit is the host's placement, not the hardware,
+       because the shape needs 3,976 of 15,360 words (``host_model`` in
+       ``make test``).
    * - Rule changes at 2,040 of 2,048 entries
      - A modify or move needs an entry free in the current epoch with no
-       overlapping rule between it and the rule's place. ``acl_rule_churn``
-       rejected 19 of 200 changes (default build) and 59 of 200 (smallest
-       build), and ``host_model`` 195 of 300 with heavily overlapping rules.
+       overlapping rule between it and the rule's place. In ``make test``
+       (six-core ``.ci/run`` of the current tree) ``acl_rule_churn`` rejected
+       18 of 200 changes, ``acl_rule_churn_min`` 61 of 200, and
+       ``host_model`` 195 of 300 with heavily overlapping rules.
        The limit is the hardware's structure (priority is the index), made
        worse by the host's placement, which never moves neighbouring rules
        over several updates to bring a free entry closer.
@@ -266,5 +274,6 @@ Test infrastructure
        lowest results. The top and middle of the reduced tables are checked
        by write and read-back only, not by a walk. The sink is back-pressured
        throughout, so the exact 44-cycle latency is checked on few results
-       (16 of 3,181). ``+KEYS`` cuts the keys outside the updates, but the
+       (7 of 3,008 in ``make test``, six-core ``.ci/run`` of the current
+       tree). ``+KEYS`` cuts the keys outside the updates, but the
        initial load and the two updates always take about 10,000 cycles.

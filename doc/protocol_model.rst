@@ -114,6 +114,8 @@ bits (the second table holds versions only) and reset.
 Results
 -------
 
+The figures are those that ``make model`` prints.
+
 =================  ==============  ==============================
 Model              States          Run time
 =================  ==============  ==============================

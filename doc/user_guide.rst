@@ -222,9 +222,9 @@ leaves 256 words free in each stage of a full load whenever the set still fits.
 With that margin, the host model test and the ``acl_churn`` tests
 (``make test``) commit every single-prefix change on each of the four
 8,192-prefix shapes. Packed full, the clustered shape fills stages 3 to 5 and
-most changes are rejected. With 128 free words per stage, about one change in
-six is still rejected, because the free words are split into runs shorter than
-a block of about 50 nodes.
+most changes are rejected. With a smaller margin some changes are still
+rejected, because the free words are split into runs shorter than a block of
+about 50 nodes.
 
 Labels stay as they are when prefixes change. An added prefix takes the
 shortest free code among its siblings, and only its own subtree is relabeled.

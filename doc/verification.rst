@@ -523,7 +523,7 @@ These rules are still not checked at the ports:
        not. Once the entry is valid, its rule must hit. A root with its valid
        bit clear and internal bits set must give length 0 and no fault
 
-.. list-table:: ``acl_spec_*`` results (``python3 dv/run_tests.py acl_spec --jobs 1``)
+.. list-table:: ``acl_spec_*`` results (``make test TEST_ARGS="--jobs 1 acl_spec"``)
    :header-rows: 1
    :widths: 25 25 25 25
 
@@ -562,7 +562,8 @@ These rules are still not checked at the ports:
 
 Times are the processor time of the simulation that Verilator reports. The
 machine was shared with a layout run, and the wall-clock time of one test
-reached 108 s.
+reached 108 s. The six-core ``.ci/run`` of the current tree (``make test``)
+ended every one of these tests at the same cycle count.
 
 Requirements and their evidence
 -------------------------------
@@ -750,8 +751,8 @@ missing.
    * - Coverage of at least 90 % of lines and branches, every cover point,
        every exclusion with a reason
      - ``make coverage`` after ``make test`` (*Coverage*)
-     - Met, 452 of 452 lines and 246 of 248 branches (99.2 %), every cover
-       point hit, no exclusion
+     - Met, 441 of 441 lines and 272 of 274 branches (99.3 %) over 90 tests,
+       all 15 cover points hit, no exclusion (``.ci/run`` on six cores)
    * - SymbiYosys proofs, each property also run as SVA in Verilator
      - ``make formal``. ``make test``, ``formal_sim``
      - Met, 6 of 6 unbounded proofs passed
@@ -825,30 +826,37 @@ initial load and the two updates take about 10,000 cycles whatever N is. Use
 a small N with ``+MAX_CYCLES`` for the gate-level netlist, so that the cycle
 watchdog rather than the wall clock decides a hang.
 
-.. list-table:: ``acl_small_classify`` on the RTL (``python3 dv/run_tests.py acl_small_classify``)
+.. list-table:: ``acl_small_classify`` on the RTL
    :header-rows: 1
 
    * - Figure
-     - Default
-     - ``+KEYS=300``
+     - Default, current RTL (``make test``)
+     - ``+KEYS=300``, earlier RTL
    * - Keys checked
-     - 3,181
+     - 3,008
      - 2,393
    * - Cycles from the first access
-     - 10,342
+     - 10,301
      - 9,681
    * - Hits and misses
-     - 1,867 and 1,314
+     - 1,792 and 1,216
      - 1,391 and 1,002
    * - Results in epoch 0 and epoch 1
-     - 993 and 2,188
+     - 914 and 2,094
      - 1,059 and 1,334
+   * - Results checked at exactly 44 cycles
+     - 7
+     - not recorded
    * - Wall time of the simulation
-     - 2.5 s
+     - 5.9 s
      - 3.6 s
 
-The run with ``+KEYS=300`` used the same binary and seed, with
-``+MAX_CYCLES=40000``. Both runs shared the machine with other builds.
+The default figures come from the six-core ``.ci/run`` of the current tree,
+beside the other tests. The run with ``+KEYS=300`` was made with
+``python3 dv/run_tests.py`` and ``+MAX_CYCLES=40000`` on the RTL before the
+AXI channels of the register window were registered, where the default run
+checked 3,181 keys in 10,342 cycles. It has not been repeated on the current
+RTL.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -857,7 +865,8 @@ These faults were planted on purpose, to show that ``acl_small_classify`` can
 fail. Each was applied by a script to a copy of the tree outside the
 repository, and the test was run on the copy with ``python3
 dv/run_tests.py --no-coverage --opt 0 acl_small_classify``. None of them is a
-switch in the testbench or the design.
+switch in the testbench or the design. The copies were made from the RTL
+before the registered AXI channels, where the test checked 3,181 results.
 
 .. list-table::
    :header-rows: 1
@@ -1068,10 +1077,13 @@ retire copy repairs the third, so only the read-back catches them.
 Cover points
 ------------
 
-The RTL carries ``CAY_COVER`` points next to its assertions (credits
-exhausted, a slot while a key waits, class hits, and others in each unit).
-The test plan's own cover points are the items of the table above. Each one is
-counted as reached only when the test that owns it passes.
+The cover points of the test plan are the ``CAY_COVER`` properties that the
+RTL carries next to its assertions (credits exhausted, a slot while a key
+waits, class hits, and others in each unit), 15 in all. ``make coverage``
+lists each with its hit count and fails when one is never hit, as the
+coverage document describes. The items of the test plan table are not cover
+points. Each is checked by the test that owns it, which must pass in ``make
+test``.
 
 ``acl_axi_readback_meet`` reaches ``ReadPushMeetsSet_C`` of the register
 window, and ``acl_axi_backpressure`` reaches the arms that hold BVALID and
@@ -1087,10 +1099,12 @@ Formal and protocol models
 --------------------------
 
 ``make formal`` runs the six SymbiYosys proofs described in *Formal proofs*,
-all of them unbounded. In the last ``make formal`` run, on six cores shared
-with other work, all six passed in 96 s. The proofs run side by side, so
-the run lasts as long as ``cay_engine_epoch`` (96 s), and the channel buffer
-proof ``cay_axi_buffer`` is the shortest (6 s). ``make model`` runs the Murphi
+all of them unbounded. In the last run, in ``.ci/run`` on six cores at ``nice``
+10 beside ``make test``, all six passed in 505 s. The proofs run side by side,
+so the run lasts as long as ``cay_engine_epoch`` (505 s), and the channel
+buffer proof ``cay_axi_buffer`` is the shortest (13 s). An earlier ``make
+formal`` alone, on the same RTL and proofs, passed in 96 s, so most of the CI
+time is the wait for cores that ``make test`` holds. ``make model`` runs the Murphi
 models of the update protocol described in *Update protocol models*. ``make
 formal`` runs in CI, and ``make model`` does not.
 
@@ -1193,10 +1207,10 @@ of ``cay_match_tb``, two of ``cay_frontend_tb`` and one each of
 of ``cay_wrappers_tb``. The figures below are CPU times on one core at
 ``nice`` 19, on a machine that a layout run kept at a load of 10 to 15. They
 were taken before the interface-rule tests were added. Each build and its
-first test were run with the compiler cache turned off (``CCACHE_DISABLE=1
-python3 dv/run_tests.py --jobs 1 <test>``), and each test was then run again
-on its binary with the runner's arguments. The churn test was run with
-``python3 dv/run_tests.py --jobs 1 acl_churn_hosts_in_32``.
+first test were run by ``make test`` with the compiler cache turned off
+(``CCACHE_DISABLE=1 make test TEST_ARGS="--jobs 1 <test>"``), and each test
+was then run again on its binary with the runner's arguments. The churn test
+was run with ``make test TEST_ARGS="--jobs 1 acl_churn_hosts_in_32"``.
 
 .. list-table:: Coroutine threshold, CPU time
    :header-rows: 1
@@ -2264,6 +2278,10 @@ These faults were planted on purpose in a copy of the functional netlist
 outside the repository, to show what ``make gate-test`` catches. Each copy was
 built with the target's Verilator and compiler options and run at the seed of
 ``acl_small_classify``. Neither is a switch in the netlist flow or the design.
+The copies were made from the netlist of the RTL before the registered AXI
+channels, on which ``small_classify`` checked 3,181 results. They have not
+been repeated on the current netlist, where the passing ``make gate-test``
+checks 3,008.
 
 .. list-table::
    :header-rows: 1
