@@ -1086,7 +1086,8 @@ Once the sink stays ready, a FLIP's drain ends within 44 + 64 + 1 cycles,
 counted from the first cycle in which the sink is ready again (or from the
 FLIP, when the sink never stalled).
 Under a stalled sink the drain waits, and the FLIP completes once the sink
-resumes. The protocol models in ``protocol_model.rst`` check both.
+resumes. The pipeline model checks both (Update protocol models, section
+Pipeline model).
 
 Reset
 -----

@@ -65,8 +65,8 @@ Targets and checks
        sizes has been simulated. ``make gate-test`` runs one test,
        ``small_classify``, on a netlist in which every cell is replaced by
        its Liberty function, because Verilator did not finish the netlist
-       with the vendor cell models (see the gate-level section of
-       ``verification.rst``). The vendor models run only in the Icarus reset
+       with the vendor cell models (see the verification guide, section Gate
+       level). The vendor models run only in the Icarus reset
        check, which watches the control outputs and sends no keys, and the
        Liberty functions were not compared with the vendor models cell by
        cell. The test's build takes 5.7 GB in Verilator and 26 minutes to
@@ -258,8 +258,9 @@ Test infrastructure
        that form.
    * - Protocol models
      - The Murphi models leave out the range error, counter READ-clear,
-       back-to-back updates, AXI timing, reset and key contents, as
-       ``protocol_model.rst`` explains.
+       back-to-back updates, AXI timing, reset and key contents, as the
+       update protocol models document explains in sections Command model and
+       Pipeline model.
    * - Model counterexamples
      - Two of the twelve counterexamples of the protocol models are checked
        only by their rule. No test drops the last DATA word of a retire

@@ -10,8 +10,8 @@ label, as in the level-by-level encoding of "Scalable Packet Classification
 for IPv6 by Using Limited TCAMs", section 2. Rules then match a 120-bit search
 key of labels and header fields, and the lowest-index matching rule wins.
 
-The exact behaviour at the ports and registers is in ``interface.rst``. This
-guide explains how the block is built and how you use it.
+The exact behaviour at the ports and registers is in the Cayuga-ACL interface
+specification. This guide explains how the block is built and how you use it.
 
 Units
 -----
@@ -180,7 +180,8 @@ hold a copy per epoch. You write the next epoch only, then push FLIP. The
 engine flips the epoch in one cycle, waits until every key of the old epoch has
 left the block, and copies the flop-held tables of the new epoch over the old
 ones. You then retire the SRAM entries with writes that you queued behind the
-FLIP. The sequence is given step by step in ``interface.rst``.
+FLIP. The interface specification gives the sequence step by step in section
+Make-before-break update.
 
 A typical first load after reset is:
 
@@ -197,7 +198,8 @@ Changing a full table
 
 Every change is made while the old entries stay in use, so you need free
 places for the new entries of one update, but never a second copy of a table.
-The rules for changing entries in use are in ``interface.rst``. The testbench
+The rules for changing entries in use are in the interface specification,
+section Changing entries in use. The testbench
 host follows them as described here, and rejects a change before writing
 anything when it cannot.
 
@@ -258,8 +260,9 @@ Special cases
 -------------
 
 Command errors halt the engine until you clear STATUS, and the clearing write
-empties the FIFO. Follow the recovery steps in ``interface.rst``, which use the
-ENGINE epoch to decide whether the FLIP ran.
+empties the FIFO. Follow the recovery steps in the interface specification
+(section Recovery from a command error), which use the ENGINE epoch to decide
+whether the FLIP ran.
 
 An entry reached by a key but not valid in the key's epoch is an epoch fault.
 The walk keeps its best match so far and STATUS records the fault. It can only
@@ -275,10 +278,11 @@ Build options
 
 ``SrcTrieEn``, ``PortRangeEn`` and ``CountersEn`` remove the source trie, the
 range encoder and the counters. The make targets build only the default build
-and the smallest build, which removes all three, so a build that removes one
-of them alone has not been checked. The smallest build runs the top-level
-suite except three of the four capacity shapes. Without the source trie, the host must reject rules with
-a source prefix other than ``::/0``. Without ranges it must express every port
-condition as one ternary pattern on the port bits. The parameters
-``TrieWords`` and ``TrieResults`` reduce the trie memories for layout runs
-only. The block ships at the sizes in ``interface.rst``.
+and the smallest build, which removes all three, so a build that removes one of
+them alone has not been checked. The smallest build runs the top-level suite
+except three of the four capacity shapes. Without the source trie, the host
+must reject rules with a source prefix other than ``::/0``. Without ranges it
+must express every port condition as one ternary pattern on the port bits. The
+parameters ``TrieWords`` and ``TrieResults`` reduce the trie memories for
+layout runs only. The block ships at the sizes given in the interface
+specification, section Build parameters.

@@ -5,8 +5,8 @@ The block is verified against one transaction-level reference model. The model
 is a linear search over the raw rules valid in the key's epoch, and the lowest
 index wins. It never sees a label, a range slot, a class or a bank, so every
 step that turns addresses and ports into the search key is checked end to end.
-The model, the host model and the top-level tests are written from
-``interface.rst`` and the top-level ports, without the RTL bodies. Expected
+The model, the host model and the top-level tests are written from the
+interface specification and the top-level ports, without the RTL bodies. Expected
 values always come from the model or from an independent implementation in the
 testbench, never from the design.
 
