@@ -161,8 +161,8 @@ Targets and checks
      - Not built. ``make lint``, ``make elab`` and ``make test`` build the
        default build with all three options on and the smallest builds with
        all three off. No make target builds ``SrcTrieEn``, ``PortRangeEn`` or
-       ``CountersEn`` off alone, so such a build has never been linted,
-       elaborated or simulated.
+       ``CountersEn`` off alone, so such a build has not been linted,
+       elaborated or simulated on this tree.
    * - Smallest build and the full suite
      - The smallest build runs 42 of the 45 default top-level tests. Only one
        of the four capacity shapes (``acl_capacity_min``, one host per /64)
@@ -262,13 +262,13 @@ Test infrastructure
        update protocol models document explains in sections Command model and
        Pipeline model.
    * - Model counterexamples
-     - Two of the twelve counterexamples of the protocol models are checked
-       only by their rule. No test drops the last DATA word of a retire
-       write and then accepts its WRITE before an early clear, and no test
-       clears STATUS while a WRITE waits for a held slot. Two more cannot be
-       seen at the ports (a key in the flip cycle, the slot bus hold). The
-       update protocol models document names the test or the reason for each
-       case in section Counterexamples.
+     - Two of the twelve counterexamples of the protocol models are covered by
+       tests of their rule but not by their own stimulus. No test drops the
+       last DATA word of a retire write and then accepts its WRITE before an
+       early clear, and no test clears STATUS while a WRITE waits for a held
+       slot. Two more cannot be seen at the ports (a key in the flip cycle, the
+       slot bus hold). The update protocol models document names the test or
+       the reason for each case in section Counterexamples.
    * - Reduced build test (``acl_small_classify``)
      - The host places trie words and results from the bottom of each
        table, so keys walk only the lowest few words of each stage and the

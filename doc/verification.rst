@@ -6,9 +6,9 @@ is a linear search over the raw rules valid in the key's epoch, and the lowest
 index wins. It never sees a label, a range slot, a class or a bank, so every
 step that turns addresses and ports into the search key is checked end to end.
 The model, the host model and the top-level tests are written from the
-interface specification and the top-level ports, without the RTL bodies. Expected
-values always come from the model or from an independent implementation in the
-testbench, never from the design.
+interface specification and the top-level ports, without the RTL bodies.
+Expected values always come from the model or from an independent
+implementation in the testbench, never from the design.
 
 The testbench is plain SystemVerilog under Verilator, with classes, queues and
 tasks. Every test runs with assertions on, from random initial state of flops
@@ -1104,9 +1104,9 @@ all of them unbounded. In the last run, in ``.ci/run`` on six cores at ``nice``
 so the run lasts as long as ``cay_engine_epoch`` (505 s), and the channel
 buffer proof ``cay_axi_buffer`` is the shortest (13 s). An earlier ``make
 formal`` alone, on the same RTL and proofs, passed in 96 s, so most of the CI
-time is the wait for cores that ``make test`` holds. ``make model`` runs the Murphi
-models of the update protocol described in *Update protocol models*. ``make
-formal`` runs in CI, and ``make model`` does not.
+time is the wait for cores that ``make test`` holds. ``make model`` runs the
+Murphi models of the update protocol described in *Update protocol models*.
+``make formal`` runs in CI, and ``make model`` does not.
 
 Mutants
 -------
@@ -1895,15 +1895,14 @@ No path from ``key_i`` leaves the front end.
 In the compare stage the key's epoch register drives 641 pins in the 128
 entries (580 fF), which takes 1.0 ns before placement. Every bank stage holds
 at most 629 ps of logic (the entry write), so the banks keep one cycle per
-stage and meet the 1.1 ns per stage of the requirements for logic. That is all
-that has been shown. The compare stage arrives at 1,616 ps, of which 998 ps is
-the unplaced epoch net, and no bank of 128 entries has been laid out (``make
-pnr`` lays out 8 entries), so the delay of that net on the die is not known.
-The write
-data of a rule reaches its entries through a register in each bank, loaded at
-the assembly step, so that the slot register drives 16 bank registers instead of
-2,048 entries. The bank figures come from the bank run, which the change
-left as it was.
+stage and meet the 1.1 ns per stage of the requirements. This holds for logic
+only. The compare stage arrives at 1,616 ps, of which 998 ps is the unplaced
+epoch net, and no bank of 128 entries has been laid out (``make pnr`` lays out
+8 entries), so the delay of that net on the die is not known. The write data of
+a rule reaches its entries through a register in each bank, loaded at the
+assembly step, so that the slot register drives 16 bank registers instead of
+2,048 entries. The bank figures come from the bank run, which the change left
+as it was.
 
 
 Layout
