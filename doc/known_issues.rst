@@ -21,14 +21,15 @@ Targets and checks
        path runs from a block input to a block output. The layout of the
        whole block has not been timed (see Layout below).
    * - Timing margin of the trie stages
-     - ``make synth`` (slow corner, before placement) shows the trie data
-       cycle at 1,194 ps from the macro read data (+1,020 ps slack) and the
-       access cycle at 1,397 ps (+775 ps), of which 547 ps is one gate
-       driving the address pins of 16 macros. After clock tree synthesis of
-       the 256-word stage in ``make pnr``, the access path met with +22.1 ps
-       in the earlier floorplan and +249.0 ps with the macros in facing
-       columns. The margin must be checked again on a routed full-size
-       stage.
+     - The last ``make synth`` (slow corner, before placement, on the current
+       RTL with the slot registers in the units and the registered AXI
+       channels) shows the trie data cycle at 1,195 ps from the macro read
+       data (+993 ps slack) and the access cycle at 1,369 ps (+803 ps), of
+       which 532 ps is one gate driving the address pins of 16 macros. After
+       clock tree synthesis of the 256-word stage in ``make pnr``, the access
+       path met with +22.1 ps in the earlier floorplan and +249.0 ps with the
+       macros in facing columns. The margin must be checked again on a routed
+       full-size stage.
    * - Layout (``make pnr``)
      - Missed. On the current RTL eight units pass: the rule bank (8
        entries), the trie stage (64 words), the port range encoder, the key
@@ -64,8 +65,8 @@ Targets and checks
        sizes has been simulated. ``make gate-test`` runs one test,
        ``small_classify``, on a netlist in which every cell is replaced by
        its Liberty function, because Verilator did not finish the netlist
-       with the vendor cell models (see the gate-level section of
-       ``verification.rst``). The vendor models run only in the Icarus reset
+       with the vendor cell models (see the verification guide, section Gate
+       level). The vendor models run only in the Icarus reset
        check, which watches the control outputs and sends no keys, and the
        Liberty functions were not compared with the vendor models cell by
        cell. The test's build takes 5.7 GB in Verilator and 26 minutes to
@@ -75,7 +76,8 @@ Targets and checks
        gate-level build had failed since the preload was added. The 64-word
        trie stages now map to four ``fakeram7_64x256`` macros each. A
        deliberate fault in the compare of destination label bit 1, planted
-       on a copy of the netlist, was not caught, because that bit counts
+       on a copy of the netlist of the RTL before the registered AXI
+       channels, was not caught, because that bit counts
        only for labels of 19 or 20 bits and ``small_classify`` makes shorter
        ones. An inverted result bit on a copy was caught.
    * - Slot control bits read only by assertions
@@ -84,6 +86,13 @@ Targets and checks
        rule index, and the array the clear bit only in assertions, so
        synthesis leaves those pins of the unit unconnected. The data and
        read-back ports carry only bits that the unit uses.
+   * - Logic in no layout run
+     - ``make pnr`` lays out the children of the array and of each label
+       trie, but not the logic those two modules hold around their children,
+       and not the top level. That logic (slot register copies, key assembly,
+       the rule valid read select, read-back merges and the nets between the
+       units) is timed only by ``make synth``, before placement and without
+       wires. The verification guide lists it in section Layout.
    * - Slot load path across the units
      - The engine's load enable and next operation reach the slot registers
        of eight table groups combinationally. The path starts at the
@@ -130,9 +139,44 @@ Targets and checks
        against 145 s to 201 s for the other ``cay_trie_tb`` mutants.
    * - Whole-block drain bound
      - The drain bound of 44 + 64 + 1 cycles is checked in simulation
-       (``acl_flip_stall``) and in the protocol model, but the formal proof
-       of the engine assumes results return within 8 cycles. A proof with
-       the full bound did not close in 15 minutes.
+       (``acl_flip_stall`` in ``make test``) and in the pipeline model
+       (``make model``), but the proof of the engine in ``make formal``
+       assumes that results return within 8 cycles. A proof with the full
+       bound did not close in 15 minutes. No make target runs that proof,
+       and its command and run are not recorded.
+   * - Trie stages
+     - Deviation. The requirements place all 16 trie stages in stage-local
+       SRAM macros. Stage 0, the root, is held in flops with one copy per
+       epoch, and only stages 1 to 15 are SRAM. The root is a single word
+       that every key reads.
+   * - SRAM enable of a trie stage
+     - Not shown. No test or report observes the chip enables of the stage
+       macros, so the rule that a stage's SRAM is enabled only while the walk
+       continues has no evidence beyond the user guide.
+   * - Operand isolation in disabled banks
+     - Not shown. ``match_unit`` and ``acl_spec_classes`` check only that a
+       bank left off by the class mask reports no match, not that its
+       operands are held.
+   * - Builds with one option left out
+     - Not built. ``make lint``, ``make elab`` and ``make test`` build the
+       default build with all three options on and the smallest builds with
+       all three off. No make target builds ``SrcTrieEn``, ``PortRangeEn`` or
+       ``CountersEn`` off alone, so such a build has not been linted,
+       elaborated or simulated on this tree.
+   * - Smallest build and the full suite
+     - The smallest build runs 42 of the 45 default top-level tests. Only one
+       of the four capacity shapes (``acl_capacity_min``, one host per /64)
+       runs in it, and ``frontend_unit`` has no smallest-build variant.
+   * - Slot write under a key at the top level
+     - A write to a node that a key reads in the same cycle is shown only in
+       ``trie_unit``, on nodes, leaf records, results and roots.
+       ``acl_slot_adjacent`` rewrites actions, result entries and rules under
+       keys, but no top-level test rewrites a trie word or a root that keys
+       are reading.
+   * - Register header
+     - ``sw/include/cay_acl_regs.h`` is compiled by no make target, and
+       nothing compares it with the register map of the interface
+       specification.
    * - Register window testbench
      - The window has no testbench of its own. It is covered by the
        top-level tests and by the formal proof of its STATUS, flush and
@@ -149,19 +193,23 @@ Test infrastructure
      - Status and reason
    * - Prefix changes at capacity
      - Prefixes are added and deleted in place and labels stay stable. On
-       all four 8,192-prefix shapes every single-prefix change committed
-       (``host_model``, 60 per shape, and the ``acl_churn_*`` tests, 30 per
-       shape in each build). This relies on the host leaving 256 words free
-       in each stage at the initial load. Packed full, the clustered shape
-       (stages 3 to 5 at 1,024 of 1,024 words) rejected most changes, and
-       with 128 words left free it rejected 35 of 200, because a block of 45
-       to 57 nodes found no free run. The limit is the host's placement, not
-       the hardware: the shape needs about 4,020 of 15,360 words.
+       all four 8,192-prefix shapes every single-prefix change committed in
+       ``make test`` (``host_model``, 60 per shape, and the ``acl_churn_*``
+       tests, 30 per shape in each build). This relies on the host leaving
+       256 words free in each stage at the initial load. Packed full, the
+       clustered shape (stages 3 to 5 at 1,024 of 1,024 words) rejected most
+       changes, and with 128 words left free it rejected 35 of 200, because
+       a block of 45 to 57 nodes found no free run. These two runs changed
+       the host's margin, which no make target does, and their commands are
+       not recorded. The limit is the host's placement, not the hardware,
+       because the shape needs 3,976 of 15,360 words (``host_model`` in
+       ``make test``).
    * - Rule changes at 2,040 of 2,048 entries
      - A modify or move needs an entry free in the current epoch with no
-       overlapping rule between it and the rule's place. ``acl_rule_churn``
-       rejected 19 of 200 changes (default build) and 59 of 200 (smallest
-       build), and ``host_model`` 195 of 300 with heavily overlapping rules.
+       overlapping rule between it and the rule's place. In ``make test``
+       (six-core ``.ci/run`` of the current tree) ``acl_rule_churn`` rejected
+       18 of 200 changes, ``acl_rule_churn_min`` 61 of 200, and
+       ``host_model`` 195 of 300 with heavily overlapping rules.
        The limit is the hardware's structure (priority is the index), made
        worse by the host's placement, which never moves neighbouring rules
        over several updates to bring a free entry closer.
@@ -210,13 +258,23 @@ Test infrastructure
        that form.
    * - Protocol models
      - The Murphi models leave out the range error, counter READ-clear,
-       back-to-back updates, AXI timing, reset and key contents, as
-       ``protocol_model.rst`` explains.
+       back-to-back updates, AXI timing, reset and key contents, as the
+       update protocol models document explains in sections Command model and
+       Pipeline model.
+   * - Model counterexamples
+     - Two of the twelve counterexamples of the protocol models are covered by
+       tests of their rule but not by their own stimulus. No test drops the
+       last DATA word of a retire write and then accepts its WRITE before an
+       early clear, and no test clears STATUS while a WRITE waits for a held
+       slot. Two more cannot be seen at the ports (a key in the flip cycle, the
+       slot bus hold). The update protocol models document names the test or
+       the reason for each case in section Counterexamples.
    * - Reduced build test (``acl_small_classify``)
      - The host places trie words and results from the bottom of each
        table, so keys walk only the lowest few words of each stage and the
        lowest results. The top and middle of the reduced tables are checked
        by write and read-back only, not by a walk. The sink is back-pressured
        throughout, so the exact 44-cycle latency is checked on few results
-       (16 of 3,181). ``+KEYS`` cuts the keys outside the updates, but the
+       (7 of 3,008 in ``make test``, six-core ``.ci/run`` of the current
+       tree). ``+KEYS`` cuts the keys outside the updates, but the
        initial load and the two updates always take about 10,000 cycles.

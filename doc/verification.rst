@@ -5,10 +5,10 @@ The block is verified against one transaction-level reference model. The model
 is a linear search over the raw rules valid in the key's epoch, and the lowest
 index wins. It never sees a label, a range slot, a class or a bank, so every
 step that turns addresses and ports into the search key is checked end to end.
-The model, the host model and the top-level tests are written from
-``interface.rst`` and the top-level ports, without the RTL bodies. Expected
-values always come from the model or from an independent implementation in the
-testbench, never from the design.
+The model, the host model and the top-level tests are written from the
+interface specification and the top-level ports, without the RTL bodies.
+Expected values always come from the model or from an independent
+implementation in the testbench, never from the design.
 
 The testbench is plain SystemVerilog under Verilator, with classes, queues and
 tasks. Every test runs with assertions on, from random initial state of flops
@@ -191,8 +191,8 @@ gate-level netlist of that build must pass.
        under an ancestor against a rule on a zero-extended descendant label,
        single prefix and only child
    * - ``acl_slot_adjacent``
-     - Keys in the cycles around a slot that rewrites the node or rule they
-       read
+     - Keys in the cycles around a slot that rewrites the action, result
+       entry or rule they read. No trie word or root is rewritten
    * - ``acl_counters``
      - Exact counts, READ-clear at every offset, counter cleared before an
        index is reused
@@ -362,7 +362,8 @@ build.
      - Exact
    * - Keys before a slot see the old entry and keys after it the new one
        (Where requests meet)
-     - ``acl_slot_adjacent``, ``acl_counters``
+     - ``acl_slot_adjacent``, ``acl_counters``. Trie words and roots only in
+       ``trie_unit``
      - Exact
    * - Command codes, invalid and range errors, absent tables, halt and
        discard, recovery (Errors)
@@ -522,7 +523,7 @@ These rules are still not checked at the ports:
        not. Once the entry is valid, its rule must hit. A root with its valid
        bit clear and internal bits set must give length 0 and no fault
 
-.. list-table:: ``acl_spec_*`` results (``python3 dv/run_tests.py acl_spec --jobs 1``)
+.. list-table:: ``acl_spec_*`` results (``make test TEST_ARGS="--jobs 1 acl_spec"``)
    :header-rows: 1
    :widths: 25 25 25 25
 
@@ -561,7 +562,253 @@ These rules are still not checked at the ports:
 
 Times are the processor time of the simulation that Verilator reports. The
 machine was shared with a layout run, and the wall-clock time of one test
-reached 108 s.
+reached 108 s. The six-core ``.ci/run`` of the current tree (``make test``)
+ended every one of these tests at the same cycle count.
+
+Requirements and their evidence
+-------------------------------
+
+Each obligation of the customer's requirements is listed below with the run
+that shows it and its status. Figures are copied from the section or document
+named, with the make target that measured them. An obligation is met only
+where that run checks it in full, and every other status says what is
+missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Obligation
+     - Evidence
+     - Status
+   * - Key front end with a valid/ready skid buffer and a 16-entry class
+       table that gives the bank mask
+     - ``make test``, ``frontend_unit`` and ``acl_spec_classes``
+     - Met
+   * - Source and destination tries, tree bitmap with 8-bit strides in 16
+       stages, 20-bit label and its length
+     - ``make test``, ``trie_unit``, ``trie_unit_macros`` and
+       ``acl_capacity_*``
+     - Met with a deviation. Stage 0 is the root, held in flops, and stages
+       1 to 15 are SRAM macros (Known issues, Trie stages)
+   * - A stage's SRAM enabled only while the walk continues
+     - None. The user guide states it (*Trie walk*), and no test or report
+       observes the enables
+     - Not shown (Known issues, SRAM enable of a trie stage)
+   * - Port range encoder with 8 programmable ranges per port field
+     - ``make test``, ``acl_corners``, ``frontend_unit`` and
+       ``acl_spec_reset_values``
+     - Met
+   * - 16 banks of 128 entries, value and mask flops clocked only on writes
+     - ``make synth`` (*Results* of *Timing*), ``match_unit``
+     - Met by structure, with 2,088 clock gates at full size. No test
+       observes the gating
+   * - Operands isolated in the banks that the class mask leaves off
+     - ``make test``. ``match_unit`` and ``acl_spec_classes`` check only that
+       a disabled bank reports no match
+     - Not shown (Known issues, Operand isolation in disabled banks)
+   * - Bank stages of at most 1.1 ns of logic
+     - ``make synth``, *Timing*, named paths and bank stages
+     - Met before placement for the logic. The compare stage holds 618 ps
+       of logic and 998 ps on the unplaced epoch net (1,616 ps in all). No
+       bank of 128 entries has been laid out
+   * - In-bank and cross-bank priority encoders, 2,048 x 64-bit action SRAM
+     - ``make test``, ``match_unit`` and the scoreboard of every top-level
+       test
+     - Met
+   * - Per-rule packet counters with read-modify-write bypass
+     - ``make test``, ``match_unit`` and ``acl_counters``
+     - Met
+   * - Valid bits for two epochs on trie words, results and rules, writes in
+       the next epoch only, one key slot per write
+     - ``make test``, ``acl_spec_epoch_bits``, ``acl_spec_slot_timing``,
+       ``acl_slot_adjacent`` and ``trie_unit``
+     - Met
+   * - FLIP, drain of the old epoch's keys through any backpressure, then
+       retire
+     - ``make test``, ``acl_flip_stall``, ``acl_flip_traffic`` and
+       ``engine_unit``. ``make formal``, ``cay_engine_epoch``
+     - Met. The proof assumes that results return within 8 cycles (Known
+       issues, Whole-block drain bound)
+   * - AXI4-Lite register window with a 64-deep command FIFO and error status
+     - ``make test``, ``acl_axi_*`` and ``acl_cmd_errors``. ``make formal``,
+       ``cay_window``
+     - Met
+   * - Source trie, range encoder and counters each left out alone
+     - None. ``make lint``, ``make elab`` and ``make test`` build only the
+       default build and the builds that leave out all three
+     - Not shown (Known issues, Builds with one option left out)
+   * - The smallest build runs the full suite
+     - ``make test``, the ``_min`` tests
+     - Partly met. 42 of the 45 default top-level tests run in it. Three of
+       the four capacity shapes run in the default build only, and
+       ``frontend_unit`` has no smallest-build variant (Known issues,
+       Smallest build and the full suite)
+   * - At least 0.98 keys per cycle with one word written every 64 cycles and
+       the sink always ready
+     - ``make test``, ``acl_throughput``
+     - Met, 0.9844 (18,900 keys in 19,200 cycles)
+   * - Exactly 1.0 keys per cycle with no updates
+     - ``make test``, ``acl_throughput``
+     - Met, 1.0000 (20,000 keys in 20,000 cycles)
+   * - Latency from key to result fixed at 44 cycles
+     - ``make test``, ``acl_throughput``, and the scoreboard of every
+       top-level test whenever the result queue is empty
+     - Met, 44 for all 39,104 results checked in ``acl_throughput``
+   * - At most 3.0 banks compared per lookup, rules split across 8 classes
+       and 16 banks
+     - ``make test``, ``acl_banks``. The figure is the BANKS register, which
+       ``acl_spec_classes`` checks against the model
+     - Met, 1.907
+   * - Full re-encode of 1,000 referenced prefixes with no key lost, stalled
+       beyond its slot or misclassified
+     - ``make test``, ``acl_reencode``
+     - Met, 179,434 keys in 183,420 cycles with 3,986 slots, none
+       misclassified
+   * - Key source with random gaps, sink with random backpressure, host model
+       with the encoder and image builders
+     - *Models*
+     - Met
+   * - Reference model as a linear search over the raw rules of the key's
+       epoch, lowest index first, with no labels
+     - *Models*, ``dv/tb/cay_tb_rules.svh``
+     - Met
+   * - Encoder example of fourteen prefixes, maximum lengths 7, 6 and 4
+     - ``make test``, ``host_model``
+     - Met, 7, 6 and 4
+   * - Every result equals the reference model's answer in its epoch
+     - ``make test``, the scoreboard of every top-level test
+     - Met, 101 of 101 tests passed (1,474 s in ``.ci/run``)
+   * - Results in key order, none lost or duplicated
+     - ``make test``, the scoreboard's tag check. ``make formal``,
+       ``cay_fifo`` and ``cay_frontend``
+     - Met
+   * - No key matches state from both epochs
+     - ``make test``, ``acl_reencode``, ``acl_flip_traffic`` and
+       ``acl_spec_epoch_bits``. ``make model``, pipeline model
+     - Met. A key accepted in the flip cycle is not pinned to the old epoch
+       at the ports (*Interface rules and their tests*)
+   * - /0 and /128 prefixes
+     - ``make test``, ``acl_corners``, ``trie_unit`` and
+       ``acl_small_classify``
+     - Met
+   * - Nesting deeper than the label budget, rejected by the host
+     - ``make test``, ``host_model`` (21 nested prefixes rejected by every
+       scheme, 20 accepted)
+     - Met
+   * - Epoch flip under a sustained sink stall
+     - ``make test``, ``acl_flip_stall``
+     - Met
+   * - Port ranges touching 0 and 65535
+     - ``make test``, ``acl_corners``
+     - Met
+   * - A write to a node that a key reads in the same cycle
+     - ``make test``. ``trie_unit`` rewrites nodes, leaf records, results
+       and roots on a key's path with keys up to two cycles either side of
+       the slot. ``acl_slot_adjacent`` writes actions, results and rules
+     - Met in the trie testbench. No top-level test writes a trie word or
+       root under keys that read it (Known issues, Slot write under a key at
+       the top level)
+   * - Reset in mid-traffic (the block has one clock domain and one reset)
+     - ``make test``, ``acl_reset_traffic`` (in traffic, in an update and in
+       a drain), ``acl_axi_reset`` and ``acl_spec_reset_values``
+     - Met
+   * - An access in the first cycle after reset ends
+     - ``make test``. ``acl_reset_traffic`` and ``acl_first_keys`` offer a
+       key, a read and a write from the first cycle and check that all three
+       are taken in the first open cycle. ``acl_axi_reset`` checks that
+       cycle and an access offered only in it
+     - Met, taken 2,049 cycles after release (2 without counters)
+   * - No port accepts a transfer while its logic is in reset
+     - ``make test``, ``acl_axi_reset`` and the key source and result sink
+       checks in reset. ``make gate-reset``
+     - Met
+   * - Interface specification with the outcome wherever requests meet
+     - Interface specification, *Where requests meet*. *Interface rules and
+       their tests*
+     - Met. Four rules are not checked at the ports, as listed there
+   * - Register header where software sees the block
+     - ``sw/include/cay_acl_regs.h``
+     - Present. No make target compiles it or compares it with the register
+       map (Known issues, Register header)
+   * - Verilator ``-Wall`` and slang on each build, every waiver with a
+       reason
+     - ``make lint``
+     - Met on the default, smallest, ``small`` and macro builds (461 s in
+       ``.ci/run``)
+   * - No unintended latch, combinational loop, undriven or multiply driven
+       net
+     - ``make elab``
+     - Met (233 s in ``.ci/run``)
+   * - RTL house rules that no tool checks (one module per file, assertions
+       on handshakes and FIFOs, no loop that searches a RAM, no divide)
+     - None beyond ``make lint`` and ``make elab``
+     - Not checked by any target
+   * - Self-checking unit and top-level tests from random initial state, with
+       assertions on and fixed seeds
+     - ``make test``
+     - Met, 101 of 101 tests passed
+   * - Coverage of at least 90 % of lines and branches, every cover point,
+       every exclusion with a reason
+     - ``make coverage`` after ``make test`` (*Coverage*)
+     - Met, 441 of 441 lines and 272 of 274 branches (99.3 %) over 90 tests,
+       all 15 cover points hit, no exclusion (``.ci/run`` on six cores)
+   * - SymbiYosys proofs, each property also run as SVA in Verilator
+     - ``make formal``. ``make test``, ``formal_sim``
+     - Met, 6 of 6 unbounded proofs passed
+   * - 30 mutants, half on control lines, in one table, at most two waived
+     - ``make mutants``
+     - Met, 28 killed and 2 proved equivalent by eqy (M04, M21), none
+       waived, 15 on control lines
+   * - CI within half an hour
+     - ``.ci/run``
+     - Missed, 1,967 s on six cores (Known issues, CI run time and CI on two
+       cores)
+   * - Design review table
+     - Design review
+     - Met, 30 findings, each with the test or run that covers it
+   * - Murphi models of the commands and the pipeline, each under five
+       minutes, with what they leave out
+     - ``make model``, Update protocol models
+     - Met, 45,889 states in about 1 s and 490,369 states in 60 s to 105 s
+   * - Each model counterexample becomes a test
+     - ``make test``, the tests named in the last column of Update protocol
+       models, *Counterexamples*
+     - Partly met. Ten of the twelve cases have tests, of which two (the
+       half-staged word and the zeroed word under a waiting WRITE) check the
+       rule without the counterexample's stimulus. The other two cannot be
+       seen at the ports and are covered by an assertion and ``make formal``
+       (Known issues, Model counterexamples)
+   * - Layout of every unit, all nets routed, no router DRC violation, no
+       negative setup or hold slack at WC and BC
+     - ``make pnr``, see *Layout*
+     - See *Layout*. Eight units pass, with the tightest setup at +313.2 ps
+       (``cay_trie_stage``, WC) and the tightest hold at +18.3 ps
+       (``cay_key_frontend``, BC). ``cay_resolve`` has not finished, with
+       setup +343.3 / +652.8 ps and hold +6.5 / +0.4 ps after clock tree
+       synthesis (``make pnr-cay_resolve``). Missed (Known issues, Layout)
+   * - Separate minimum and maximum delays on every port
+     - ``make pnr``, see *Layout*, pass criteria
+     - See *Layout*. Met in the eight units that passed
+   * - Full-size design synthesized and timed at 450 MHz
+     - ``make synth``
+     - Met before placement, +482 ps register to register, +611 ps input to
+       register, +1,317 ps register to output
+   * - Every timing exception with a reason
+     - ``syn/cay_acl.sdc``
+     - Met. The constraints hold no exception
+   * - The synthesized netlist passes one top-level test
+     - ``make gate-test``
+     - Met on the ``small`` build only, ``small_classify`` with 3,008
+       results and no mismatch
+   * - The netlist, started from X in Icarus, leaves reset with every control
+       output known
+     - ``make gate-reset``
+     - Met on the ``small`` build only, which has no counters, source trie
+       or ranges
+   * - Every feature built, no known data corruption or hang
+     - Known issues
+     - Met. No item reports a missing feature, data corruption or a hang
 
 Reduced build test
 ------------------
@@ -579,30 +826,37 @@ initial load and the two updates take about 10,000 cycles whatever N is. Use
 a small N with ``+MAX_CYCLES`` for the gate-level netlist, so that the cycle
 watchdog rather than the wall clock decides a hang.
 
-.. list-table:: ``acl_small_classify`` on the RTL (``python3 dv/run_tests.py acl_small_classify``)
+.. list-table:: ``acl_small_classify`` on the RTL
    :header-rows: 1
 
    * - Figure
-     - Default
-     - ``+KEYS=300``
+     - Default, current RTL (``make test``)
+     - ``+KEYS=300``, earlier RTL
    * - Keys checked
-     - 3,181
+     - 3,008
      - 2,393
    * - Cycles from the first access
-     - 10,342
+     - 10,301
      - 9,681
    * - Hits and misses
-     - 1,867 and 1,314
+     - 1,792 and 1,216
      - 1,391 and 1,002
    * - Results in epoch 0 and epoch 1
-     - 993 and 2,188
+     - 914 and 2,094
      - 1,059 and 1,334
+   * - Results checked at exactly 44 cycles
+     - 7
+     - not recorded
    * - Wall time of the simulation
-     - 2.5 s
+     - 5.9 s
      - 3.6 s
 
-The run with ``+KEYS=300`` used the same binary and seed, with
-``+MAX_CYCLES=40000``. Both runs shared the machine with other builds.
+The default figures come from the six-core ``.ci/run`` of the current tree,
+beside the other tests. The run with ``+KEYS=300`` was made with
+``python3 dv/run_tests.py`` and ``+MAX_CYCLES=40000`` on the RTL before the
+AXI channels of the register window were registered, where the default run
+checked 3,181 keys in 10,342 cycles. It has not been repeated on the current
+RTL.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -611,7 +865,8 @@ These faults were planted on purpose, to show that ``acl_small_classify`` can
 fail. Each was applied by a script to a copy of the tree outside the
 repository, and the test was run on the copy with ``python3
 dv/run_tests.py --no-coverage --opt 0 acl_small_classify``. None of them is a
-switch in the testbench or the design.
+switch in the testbench or the design. The copies were made from the RTL
+before the registered AXI channels, where the test checked 3,181 results.
 
 .. list-table::
    :header-rows: 1
@@ -822,10 +1077,13 @@ retire copy repairs the third, so only the read-back catches them.
 Cover points
 ------------
 
-The RTL carries ``CAY_COVER`` points next to its assertions (credits
-exhausted, a slot while a key waits, class hits, and others in each unit).
-The test plan's own cover points are the items of the table above. Each one is
-counted as reached only when the test that owns it passes.
+The cover points of the test plan are the ``CAY_COVER`` properties that the
+RTL carries next to its assertions (credits exhausted, a slot while a key
+waits, class hits, and others in each unit), 15 in all. ``make coverage``
+lists each with its hit count and fails when one is never hit, as the
+coverage document describes. The items of the test plan table are not cover
+points. Each is checked by the test that owns it, which must pass in ``make
+test``.
 
 ``acl_axi_readback_meet`` reaches ``ReadPushMeetsSet_C`` of the register
 window, and ``acl_axi_backpressure`` reaches the arms that hold BVALID and
@@ -841,12 +1099,14 @@ Formal and protocol models
 --------------------------
 
 ``make formal`` runs the six SymbiYosys proofs described in *Formal proofs*,
-all of them unbounded. In the last ``make formal`` run, on six cores shared
-with other work, all six passed in 96 s. The proofs run side by side, so
-the run lasts as long as ``cay_engine_epoch`` (96 s), and the channel buffer
-proof ``cay_axi_buffer`` is the shortest (6 s). ``make model`` runs the Murphi
-models of the update protocol described in *Update protocol models*. ``make
-formal`` runs in CI, and ``make model`` does not.
+all of them unbounded. In the last run, in ``.ci/run`` on six cores at ``nice``
+10 beside ``make test``, all six passed in 505 s. The proofs run side by side,
+so the run lasts as long as ``cay_engine_epoch`` (505 s), and the channel
+buffer proof ``cay_axi_buffer`` is the shortest (13 s). An earlier ``make
+formal`` alone, on the same RTL and proofs, passed in 96 s, so most of the CI
+time is the wait for cores that ``make test`` holds. ``make model`` runs the
+Murphi models of the update protocol described in *Update protocol models*.
+``make formal`` runs in CI, and ``make model`` does not.
 
 Mutants
 -------
@@ -947,10 +1207,10 @@ of ``cay_match_tb``, two of ``cay_frontend_tb`` and one each of
 of ``cay_wrappers_tb``. The figures below are CPU times on one core at
 ``nice`` 19, on a machine that a layout run kept at a load of 10 to 15. They
 were taken before the interface-rule tests were added. Each build and its
-first test were run with the compiler cache turned off (``CCACHE_DISABLE=1
-python3 dv/run_tests.py --jobs 1 <test>``), and each test was then run again
-on its binary with the runner's arguments. The churn test was run with
-``python3 dv/run_tests.py --jobs 1 acl_churn_hosts_in_32``.
+first test were run by ``make test`` with the compiler cache turned off
+(``CCACHE_DISABLE=1 make test TEST_ARGS="--jobs 1 <test>"``), and each test
+was then run again on its binary with the runner's arguments. The churn test
+was run with ``make test TEST_ARGS="--jobs 1 acl_churn_hosts_in_32"``.
 
 .. list-table:: Coroutine threshold, CPU time
    :header-rows: 1
@@ -1634,11 +1894,15 @@ No path from ``key_i`` leaves the front end.
 
 In the compare stage the key's epoch register drives 641 pins in the 128
 entries (580 fF), which takes 1.0 ns before placement. Every bank stage holds
-less than 1.1 ns of logic, so the banks keep one cycle per stage. The write
-data of a rule reaches its entries through a register in each bank, loaded at
-the assembly step, so that the slot register drives 16 bank registers instead of
-2,048 entries. The bank figures come from the bank run, which the change
-left as it was.
+at most 629 ps of logic (the entry write), so the banks keep one cycle per
+stage and meet the 1.1 ns per stage of the requirements. This holds for logic
+only. The compare stage arrives at 1,616 ps, of which 998 ps is the unplaced
+epoch net, and no bank of 128 entries has been laid out (``make pnr`` lays out
+8 entries), so the delay of that net on the die is not known. The write data of
+a rule reaches its entries through a register in each bank, loaded at the
+assembly step, so that the slot register drives 16 bank registers instead of
+2,048 entries. The bank figures come from the bank run, which the change left
+as it was.
 
 
 Layout
@@ -1686,6 +1950,24 @@ laid out alone. Units without a size parameter are laid out at full size. The
 trie stage and the trie result table are laid out with one row of macros
 instead of four or eight, because only the row select differs, and the rule
 bank with 8 of its 128 entries, which are all alike.
+
+``PNR_UNITS`` names the children of ``cay_tcam_array`` and ``cay_label_trie``
+but not these two modules, and not the top level, so the following logic is
+in no layout run:
+
+* the array's logic around its banks: the search key assembly with the label
+  cover masks, the count of enabled banks, the control and tag registers of
+  the operand and hit steps, the array's slot register copy, the rule slot
+  decode that hands a slot to its bank, and the bank select registers and mux
+  of the two-step rule valid read,
+* the label trie's logic around its root, stages and result table: the near
+  and far slot register copies and the read-back merge,
+* the top level (``cay_acl``): the read-back merge of all units and the nets
+  between the units, among them the engine's load enable to the eight slot
+  register copies.
+
+This logic is timed only by ``make synth``, before placement and without
+wires.
 
 Each unit takes the slot control (25 bits) and only the data bits of its own
 tables, and returns read-back data only as wide as its widest table image.
@@ -1995,6 +2277,10 @@ These faults were planted on purpose in a copy of the functional netlist
 outside the repository, to show what ``make gate-test`` catches. Each copy was
 built with the target's Verilator and compiler options and run at the seed of
 ``acl_small_classify``. Neither is a switch in the netlist flow or the design.
+The copies were made from the netlist of the RTL before the registered AXI
+channels, on which ``small_classify`` checked 3,181 results. They have not
+been repeated on the current netlist, where the passing ``make gate-test``
+checks 3,008.
 
 .. list-table::
    :header-rows: 1
