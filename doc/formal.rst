@@ -9,15 +9,33 @@ leaves its inputs free, apart from the assumptions listed for it. Helper
 registers in the wrapper hold whatever a property needs from earlier cycles,
 so every property that SymbiYosys proves is a single expression. The window
 and channel buffer wrappers write each property once, as a concurrent
-assertion of that expression, and Verilator runs the same line. The FIFO,
-front-end and engine wrappers keep a second copy of their properties as SVA
-implications for Verilator under ``ifndef FORMAL``.
+assertion of that expression, and Verilator runs the same line. The FIFO and
+front-end wrappers also write once each property that has the same
+single-cycle form in the proof and in simulation, and the engine wrapper does
+this for its three assumptions on the result stream. The other properties of
+these three wrappers have a second copy for Verilator under ``ifndef FORMAL``,
+written as SVA implications. The engine's assertions all keep both copies,
+because the proof splits them into two runs by parameter. In the proof, the
+input assumptions of the FIFO wrapper also hold in reset. Simulation checks
+them only out of reset, so they keep two copies as well.
 
 Every proof starts with reset asserted in its first cycle. After that, reset
 is a free input and may assert in any cycle, so the properties also hold across
-a reset in mid-traffic. The window and buffer wrappers take this setup from
-``dv/formal/cay_formal_reset.svh``, and both step their model queues through
-the two-entry queue function in ``dv/formal/cay_queue_step.svh``.
+a reset in mid-traffic. Every wrapper takes this setup from
+``dv/formal/cay_formal_reset.svh``, which applies it only under ``FORMAL``
+because the testbench drives reset in simulation. A wrapper can read the
+include's first-cycle flag (``first_q``). The FIFO wrapper uses it to leave the
+first cycle out of its constant-mark assumption, because the register that
+holds the previous mark value has no reset.
+
+The FIFO, front-end and engine wrappers build their reference counts from two
+small models in ``dv/formal/``. The ``cay_formal_count`` model counts up and
+down with a clear (FIFO entries, keys out, keys in flight per epoch), and the
+``cay_formal_streak`` model counts cycles in a row that a condition holds and
+stops at its all-ones value (credit gaps, low ready, drain cycles and FLIP
+waits). The same wrappers take the previous cycle's flush, slot request and
+epoch through the RTL's ``cay_delay_line`` at a depth of 1. The window and buffer wrappers step their model queues through the
+two-entry queue function in ``dv/formal/cay_queue_step.svh``.
 
 Running the proofs
 ------------------
@@ -30,9 +48,10 @@ proofs. A proof passes only when SymbiYosys reports PASS. A counterexample, an
 undecided induction step, a crash or a time-out (30 minutes, or
 ``FORMAL_TIMEOUT`` seconds) is a failure, and the script then exits non-zero.
 The proofs run side by side, one per core (``FORMAL_JOBS`` sets the count).
-In the last ``make formal`` run, on six cores shared with other work, all six
-proofs passed and the whole run took 96 s. The table gives the wall time of
-each proof in that run, with all six running at once.
+In the last ``make formal`` run (``FORMAL_JOBS=2``), on six cores that a
+layout run kept busy, all six proofs passed and the whole run took 22 minutes.
+Wall time in that run depends mostly on the load, so the table also gives the
+process time that SymbiYosys reports for each proof.
 
 Every wrapper reads the RTL with ``SYNTHESIS`` defined, which removes the
 units' own assertions, because Yosys does not read SVA implications. Those
@@ -52,37 +71,37 @@ assertions still run in every simulation.
      - abc pdr
      - Unbounded
      - ``Depth`` 4, ``Width`` 3
-     - PASS, 28 s
+     - PASS, 60 s wall, 4 s process
    * - ``cay_frontend``
      - ``cay_key_frontend``
      - abc pdr
      - Unbounded
      - Full size, 64 credits
-     - PASS, 41 s
+     - PASS, 1,009 s wall, 74 s process
    * - ``cay_engine_epoch``
      - ``cay_update_engine``
      - abc pdr
      - Unbounded
      - ``TrieWords`` 4, ``TrieResults`` 8, results within 8 cycles
-     - PASS, 96 s
+     - PASS, 1,027 s wall, 60 s process
    * - ``cay_engine_slot``
      - ``cay_update_engine``
      - smtbmc yices, k-induction
      - Unbounded (induction at k = 4)
      - As ``cay_engine_epoch``, one slot register of 1,040 data bits
-     - PASS, 43 s
+     - PASS, 227 s wall, 8 s process
    * - ``cay_axi_buffer``
      - ``cay_axi_buffer``
      - abc pdr
      - Unbounded
      - ``Width`` 34
-     - PASS, 6 s
+     - PASS, 23 s wall, under 1 s process
    * - ``cay_window``
      - ``cay_reg_window``
      - abc pdr
      - Unbounded
      - Full size, 64-entry command FIFO
-     - PASS, 44 s
+     - PASS, 219 s wall, 8 s process
 
 Command FIFO
 ------------
@@ -383,7 +402,8 @@ because the buffer does not need it.
 
 In the last run (``python3 dv/run_tests.py formal_sim --jobs 1``, the
 runner of ``make test``, at the test's fixed seed), ``formal_sim`` passed in
-53 s, of which 52 s was the build. It printed these counts:
+157 s on the same busy machine, of which 153 s was the build. It printed these
+counts:
 
 .. list-table::
    :header-rows: 1

@@ -25,7 +25,6 @@ module cay_engine_props
 
   localparam int unsigned InFlightWidth = $clog2(ReturnBound + 1) + 1;
   localparam int unsigned HoldWidth = $clog2(SlotHoldCycles + 1);
-  localparam int unsigned DrainWidth = $clog2(DrainBound + 2);
   localparam int unsigned FlipWaitWidth = $clog2(FlipWaitBound + 2);
 
   logic                             cmd_ready;
@@ -45,17 +44,15 @@ module cay_engine_props
   logic                             drain_pending;
 
   // Grant every slot in the cycle after its request, as the front end does
-  logic                             request_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      request_q <= 1'b0;
-    end else begin
-      request_q <= slot_req;
-    end
-  end
-
-  assign slot_grant = request_q;
+  cay_delay_line #(
+      .Width(1),
+      .Depth(1)
+  ) u_grant (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(slot_req),
+      .data_o(slot_grant)
+  );
 
   cay_update_engine #(
       .TrieWords  (TrieWords),
@@ -114,7 +111,7 @@ module cay_engine_props
   assign flip_taken = flip_at_head && cmd_ready;
 
   // Count keys in flight per epoch
-  logic [              1:0][InFlightWidth-1:0] in_flight_q;
+  logic [              1:0][InFlightWidth-1:0] in_flight;
   logic [InFlightWidth-1:0]                    in_flight_total;
 
   for (genvar e = 0; e < 2; e++) begin : gen_in_flight
@@ -124,18 +121,19 @@ module cay_engine_props
     assign count_up   = accept_i && (epoch == 1'(e));
     assign count_down = result_fire_i && (result_epoch_i == 1'(e));
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        in_flight_q[e] <= '0;
-      end else if (count_up && !count_down) begin
-        in_flight_q[e] <= in_flight_q[e] + 1'b1;
-      end else if (count_down && !count_up) begin
-        in_flight_q[e] <= in_flight_q[e] - 1'b1;
-      end
-    end
+    cay_formal_count #(
+        .Width(InFlightWidth)
+    ) u_count (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(1'b0),
+        .up_i   (count_up),
+        .down_i (count_down),
+        .count_o(in_flight[e])
+    );
   end
 
-  assign in_flight_total = in_flight_q[0] + in_flight_q[1];
+  assign in_flight_total = in_flight[0] + in_flight[1];
 
   // Keep the accepts of the last ReturnBound cycles
   logic [  ReturnBound-1:0] accept_history_q;
@@ -157,15 +155,17 @@ module cay_engine_props
   end
 
   // Remember the last epoch
-  logic epoch_q;
+  logic last_epoch;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_q <= 1'b0;
-    end else begin
-      epoch_q <= epoch;
-    end
-  end
+  cay_delay_line #(
+      .Width(1),
+      .Depth(1)
+  ) u_last_epoch (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(epoch),
+      .data_o(last_epoch)
+  );
 
   // Mark a flip until its retire
   logic flip_open_q;
@@ -173,7 +173,7 @@ module cay_engine_props
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flip_open_q <= 1'b0;
-    end else if (epoch != epoch_q) begin
+    end else if (epoch != last_epoch) begin
       flip_open_q <= 1'b1;
     end else if (retire) begin
       flip_open_q <= 1'b0;
@@ -198,29 +198,33 @@ module cay_engine_props
 
   assign held = (hold_q != '0);
 
-  // Count drain cycles and cycles a FLIP waits at the head
-  logic [   DrainWidth-1:0] drain_cycles_q;
-  logic [FlipWaitWidth-1:0] flip_wait_q;
+  // Count cycles a FLIP waits at the head
+  logic                     flip_waiting;
+  logic [FlipWaitWidth-1:0] flip_wait;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_cycles_q <= '0;
-    end else if (!drain_pending) begin
-      drain_cycles_q <= '0;
-    end else if (drain_cycles_q != '1) begin
-      drain_cycles_q <= drain_cycles_q + 1'b1;
-    end
-  end
+  assign flip_waiting = flip_at_head && !flush_i && !cmd_ready;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flip_wait_q <= '0;
-    end else if (!flip_at_head || flush_i || cmd_ready) begin
-      flip_wait_q <= '0;
-    end else if (flip_wait_q != '1) begin
-      flip_wait_q <= flip_wait_q + 1'b1;
-    end
-  end
+  cay_formal_streak #(
+      .Width(FlipWaitWidth)
+  ) u_flip_wait (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .active_i(flip_waiting),
+      .cycles_o(flip_wait)
+  );
+
+  `include "cay_formal_reset.svh"
+
+  // Return results of accepted keys only, in key order, each within ReturnBound cycles
+  ReturnOnlyAccepted_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      !result_fire_i || (in_flight[result_epoch_i] != '0));
+  ReturnInOrder_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      !(result_fire_i && (in_flight[!epoch] != '0))
+      || (result_epoch_i == !epoch));
+  ReturnInTime_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) in_flight_total <= recent_accepts);
 
 `ifdef FORMAL
 
@@ -231,16 +235,19 @@ module cay_engine_props
     assume (!clk_i);
   end
 
-  // Start in reset
-  logic first_q = 1'b1;
+  // Count drain cycles
+  localparam int unsigned DrainWidth = $clog2(DrainBound + 2);
 
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
+  logic [DrainWidth-1:0] drain_cycles;
 
-  always_comb begin
-    if (first_q) assume (!rst_ni);
-  end
+  cay_formal_streak #(
+      .Width(DrainWidth)
+  ) u_drain_cycles (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .active_i(drain_pending),
+      .cycles_o(drain_cycles)
+  );
 
   // Remember the last cycle and the slot seen at the request
   logic                             flip_taken_q;
@@ -265,42 +272,31 @@ module cay_engine_props
     end
   end
 
-  // Return results of accepted keys only, in key order, each within ReturnBound cycles
-  ReturnOnlyAccepted_M :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !result_fire_i || (in_flight_q[result_epoch_i] != '0));
-  ReturnInOrder_M :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !(result_fire_i && (in_flight_q[!epoch] != '0))
-      || (result_epoch_i == !epoch));
-  ReturnInTime_M :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) in_flight_total <= recent_accepts);
-
   // Prove the epoch and slot groups in separate runs
   if (EpochChecks) begin : gen_epoch_checks
     RetireDrained_P :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !retire || (in_flight_q[!epoch] == '0));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !retire || (in_flight[!epoch] == '0));
     RetireAfterFlip_P :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !retire || flip_open_q);
     RetireEndsDrain_P :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         retire == (drain_pending_q && !drain_pending));
     EpochOnlyOnFlip_P :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (epoch == epoch_q) || flip_taken_q);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (epoch == last_epoch) || flip_taken_q);
     FlipChangesEpoch_P :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !flip_taken_q || (epoch != epoch_q));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !flip_taken_q || (epoch != last_epoch));
     FlipAfterRetire_P :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !flip_taken || !flip_open_q || retire);
     DrainInTime_P :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        drain_cycles_q <= DrainWidth'(DrainBound));
+        drain_cycles <= DrainWidth'(DrainBound));
   end
 
   // Use the drain bound of the epoch proof, so that the slot proof closes by induction
   if (SlotChecks && !EpochChecks) begin : gen_drain_bound
     DrainBounded_M :
     assume property (@(posedge clk_i) disable iff (!rst_ni)
-        drain_cycles_q <= DrainWidth'(DrainBound));
+        drain_cycles <= DrainWidth'(DrainBound));
   end
 
   if (SlotChecks) begin : gen_slot_checks
@@ -319,7 +315,7 @@ module cay_engine_props
         !(held || slot_req) || (slot_q.epoch == !epoch));
     FlipStartsInTime_P :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        flip_wait_q <= FlipWaitWidth'(FlipWaitBound));
+        flip_wait <= FlipWaitWidth'(FlipWaitBound));
 
     // Tie the hold timer, the wait counter and the slot register to the engine state, for
     // induction
@@ -352,27 +348,16 @@ module cay_engine_props
         !((slot_q.op != SlotIdle) && drain_pending));
     WaitInSlot_P :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (slot_q.op == SlotIdle) || (32'(flip_wait_q) <= 32'(hold_q)));
+        (slot_q.op == SlotIdle) || (32'(flip_wait) <= 32'(hold_q)));
     WaitInDrain_P :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !drain_pending || (32'(flip_wait_q) <= 32'(drain_cycles_q)));
+        !drain_pending || (32'(flip_wait) <= 32'(drain_cycles)));
   end
 
 `else
 
-  // Check the stimulus
-  ReturnOnlyAccepted_M :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-      result_fire_i |-> in_flight_q[result_epoch_i] != '0);
-  ReturnInOrder_M :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-      result_fire_i && (in_flight_q[!epoch] != '0)
-      |-> result_epoch_i == !epoch);
-  ReturnInTime_M :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) in_flight_total <= recent_accepts);
-
   RetireDrained_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> in_flight_q[!epoch] == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> in_flight[!epoch] == '0);
   RetireAfterFlip_P :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> flip_open_q);
   RetireEndsDrain_P :
@@ -406,13 +391,12 @@ module cay_engine_props
       drain_pending [* DrainBound] |=> !drain_pending);
   FlipStartsInTime_P :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (flip_at_head && !flush_i && !cmd_ready) [* FlipWaitBound]
-      |=> !(flip_at_head && !flush_i && !cmd_ready));
+      flip_waiting [* FlipWaitBound] |=> !flip_waiting);
 
   FlipRetired_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) retire && (epoch == 1'b1));
   FlipBehindSlot_C :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) flip_wait_q > 40);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) flip_wait > 40);
 
 `endif
 

@@ -38,19 +38,18 @@ module cay_fifo_props #(
   );
 
   // Count pushes minus pops
-  logic [CountWidth-1:0] model_count_q;
+  logic [CountWidth-1:0] model_count;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      model_count_q <= '0;
-    end else if (flush_i) begin
-      model_count_q <= '0;
-    end else if (push_i && !pop_i) begin
-      model_count_q <= model_count_q + 1'b1;
-    end else if (pop_i && !push_i) begin
-      model_count_q <= model_count_q - 1'b1;
-    end
-  end
+  cay_formal_count #(
+      .Width(CountWidth)
+  ) u_model_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(flush_i),
+      .up_i   (push_i),
+      .down_i (pop_i),
+      .count_o(model_count)
+  );
 
   // Follow one marked entry through the FIFO
   logic                  tracking_q;
@@ -76,19 +75,33 @@ module cay_fifo_props #(
     end
   end
 
+  `include "cay_formal_reset.svh"
+
+  // Check the count and flags
+  CountMatches_P :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count == model_count);
+  FullMatches_P :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) full == (count == CountWidth'(Depth)));
+  EmptyMatches_P :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) empty == (count == '0));
+
+  // Check the marked entry
+  MarkInside_P :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tracking_q || (ahead_q < count));
+  MarkInOrder_P :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mark_pop || (data_out == mark_i));
+  NoOtherCopy_P :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(pop_i && !mark_pop) || (data_out != mark_i));
+
 `ifdef FORMAL
 
-  // Start in reset
-  logic first_q = 1'b1;
+  // Remember the last mark value. The register has no reset, so MarkConstant_M skips the first
+  // cycle through first_q of the reset include.
   logic [Width-1:0] mark_q;
 
   always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-    mark_q  <= mark_i;
-  end
-
-  always_comb begin
-    if (first_q) assume (!rst_ni);
+    mark_q <= mark_i;
   end
 
   // Drive the FIFO legally, with the mark value on the marked push only
@@ -101,33 +114,21 @@ module cay_fifo_props #(
   MarkOnlyOnce_M :
   assume property (@(posedge clk_i) !push_i || ((data_i == mark_i) == mark_push));
 
-  CountMatches_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count == model_count_q);
-  FullMatches_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) full == (count == CountWidth'(Depth)));
-  EmptyMatches_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) empty == (count == '0));
-  MarkInside_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !tracking_q || (ahead_q < count));
-  MarkInOrder_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !mark_pop || (data_out == mark_i));
-  NoOtherCopy_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(pop_i && !mark_pop) || (data_out != mark_i));
-
   // Check flush one cycle later
-  logic flush_q;
+  logic last_flush;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_q <= 1'b0;
-    end else begin
-      flush_q <= flush_i;
-    end
-  end
+  cay_delay_line #(
+      .Width(1),
+      .Depth(1)
+  ) u_last_flush (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(flush_i),
+      .data_o(last_flush)
+  );
 
   FlushEmpties_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !flush_q || empty);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !last_flush || empty);
 
 `else
 
@@ -142,19 +143,6 @@ module cay_fifo_props #(
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       push_i |-> ((data_i == mark_i) == mark_push));
 
-  CountMatches_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count == model_count_q);
-  FullMatches_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) full == (count == CountWidth'(Depth)));
-  EmptyMatches_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) empty == (count == '0));
-  MarkInside_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tracking_q |-> ahead_q < count);
-  MarkInOrder_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mark_pop |-> data_out == mark_i);
-  NoOtherCopy_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pop_i && !mark_pop |-> data_out != mark_i);
   FlushEmpties_P :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> empty);
 

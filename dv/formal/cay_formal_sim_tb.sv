@@ -200,11 +200,11 @@ module cay_formal_sim_tb;
       mark_pops <= mark_pops + 32'(u_fifo_props.mark_pop);
       flushes <= flushes + 32'(fifo_flush && !u_fifo_props.empty);
       credits_exhausted <= credits_exhausted
-                         + 32'(u_frontend_props.outstanding_q == ResultQueueDepth);
+                         + 32'(u_frontend_props.outstanding == ResultQueueDepth);
       slots <= slots + 32'(u_engine_props.slot_req);
       flips <= flips + 32'(u_engine_props.flip_taken);
       retires <= retires + 32'(u_engine_props.retire);
-      long_flip_waits <= long_flip_waits + 32'(u_engine_props.flip_wait_q == SlotHoldCycles);
+      long_flip_waits <= long_flip_waits + 32'(u_engine_props.flip_wait == SlotHoldCycles);
       set_meets_clear <= set_meets_clear + 32'(u_window_props.set_meets_clear != '0);
       irqs <= irqs + 32'(u_window_props.irq);
       writes_split <= writes_split + 32'(u_window_props.aw_fire != u_window_props.w_fire);
@@ -232,8 +232,8 @@ module cay_formal_sim_tb;
   task automatic drive_frontend();
     logic must_return;
     logic outstanding;
-    outstanding = (u_frontend_props.outstanding_q != '0);
-    must_return = outstanding && (32'(u_frontend_props.gap_q) >= ReturnGap);
+    outstanding = (u_frontend_props.outstanding != '0);
+    must_return = outstanding && (32'(u_frontend_props.gap) >= ReturnGap);
     key_valid = !one_in(8);
     key = cay_key_t'({
       $urandom,
@@ -261,7 +261,7 @@ module cay_formal_sim_tb;
     logic must_fire;
     logic epoch;
     epoch = u_engine_props.epoch;
-    in_flight = u_engine_props.in_flight_q;
+    in_flight = u_engine_props.in_flight;
     must_fire = u_engine_props.accept_history_q[ReturnBound-1]
              && (u_engine_props.in_flight_total == u_engine_props.recent_accepts);
     engine_accept = one_in(2);

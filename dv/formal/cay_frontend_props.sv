@@ -23,7 +23,6 @@ module cay_frontend_props
 
   localparam int unsigned OutstandingWidth = $clog2(ResultQueueDepth + 1) + 1;
   localparam int unsigned GapWidth = $clog2(ReturnGap + 2);
-  localparam int unsigned WaitWidth = $clog2(ReadyBound + 2);
 
   logic                                  key_ready;
   logic                                  slot_grant;
@@ -61,117 +60,113 @@ module cay_frontend_props
   );
 
   // Count keys accepted and not yet returned
-  logic [OutstandingWidth-1:0] outstanding_q;
+  logic [OutstandingWidth-1:0] outstanding;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      outstanding_q <= '0;
-    end else if (accept && !credit_return_i) begin
-      outstanding_q <= outstanding_q + 1'b1;
-    end else if (credit_return_i && !accept) begin
-      outstanding_q <= outstanding_q - 1'b1;
-    end
-  end
+  cay_formal_count #(
+      .Width(OutstandingWidth)
+  ) u_outstanding (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .up_i   (accept),
+      .down_i (credit_return_i),
+      .count_o(outstanding)
+  );
 
   // Count cycles without a credit return while keys are out
-  logic [GapWidth-1:0] gap_q;
+  logic                credit_gap;
+  logic [GapWidth-1:0] gap;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gap_q <= '0;
-    end else if ((outstanding_q == '0) || credit_return_i) begin
-      gap_q <= '0;
-    end else if (gap_q != '1) begin
-      gap_q <= gap_q + 1'b1;
-    end
-  end
+  assign credit_gap = (outstanding != '0) && !credit_return_i;
 
-  // Count cycles of low ready with enable high and no slot asked for
-  logic [WaitWidth-1:0] wait_q;
+  cay_formal_streak #(
+      .Width(GapWidth)
+  ) u_gap (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .active_i(credit_gap),
+      .cycles_o(gap)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_q <= '0;
-    end else if (!enable_i || slot_req_i || key_ready) begin
-      wait_q <= '0;
-    end else if (wait_q != '1) begin
-      wait_q <= wait_q + 1'b1;
-    end
-  end
+  // Note low ready with enable high and no slot asked for
+  logic ready_wait;
+
+  assign ready_wait = enable_i && !slot_req_i && !key_ready;
+
+  `include "cay_formal_reset.svh"
+
+  // Return credits only for accepted keys
+  ReturnOnlyAccepted_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) !credit_return_i || (outstanding != '0));
+
+  // Check the keys out and ready in reset
+  OutstandingBounded_P :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      outstanding <= OutstandingWidth'(ResultQueueDepth));
+  ReadyLowInReset_P :
+  assert property (@(posedge clk_i) rst_ni || !key_ready);
 
 `ifdef FORMAL
 
-  // Start in reset
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) assume (!rst_ni);
-  end
-
   // Remember the last slot request
-  logic request_q;
+  logic last_request;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      request_q <= 1'b0;
-    end else begin
-      request_q <= slot_req_i;
-    end
-  end
+  cay_delay_line #(
+      .Width(1),
+      .Depth(1)
+  ) u_last_request (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(slot_req_i),
+      .data_o(last_request)
+  );
 
-  // Return credits only for accepted keys, and within ReturnGap cycles
-  ReturnOnlyAccepted_M :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !credit_return_i || (outstanding_q != '0));
+  // Count cycles of low ready
+  localparam int unsigned WaitWidth = $clog2(ReadyBound + 2);
+
+  logic [WaitWidth-1:0] wait_cycles;
+
+  cay_formal_streak #(
+      .Width(WaitWidth)
+  ) u_wait (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .active_i(ready_wait),
+      .cycles_o(wait_cycles)
+  );
+
+  // Return credits within ReturnGap cycles
   ReturnInTime_M :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-      (gap_q < GapWidth'(ReturnGap)) || credit_return_i);
+      (gap < GapWidth'(ReturnGap)) || credit_return_i);
 
-  OutstandingBounded_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      outstanding_q <= OutstandingWidth'(ResultQueueDepth));
   ReadyLowInSlot_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(request_q && key_ready));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(last_request && key_ready));
   GrantAfterRequest_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_grant == request_q);
-  ReadyLowInReset_P :
-  assert property (@(posedge clk_i) rst_ni || !key_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_grant == last_request);
   ReadyInTime_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q <= WaitWidth'(ReadyBound));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_cycles <= WaitWidth'(ReadyBound));
 
 `else
 
   // Check the stimulus
-  ReturnOnlyAccepted_M :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) credit_return_i |-> outstanding_q != '0);
   ReturnInTime_M :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-      ((outstanding_q != '0) && !credit_return_i) [* ReturnGap]
-      |=> credit_return_i);
+      credit_gap [* ReturnGap] |=> credit_return_i);
 
-  OutstandingBounded_P :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      outstanding_q <= OutstandingWidth'(ResultQueueDepth));
   ReadyLowInSlot_P :
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_req_i |=> !key_ready);
   GrantAfterRequest_P :
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_req_i |=> slot_grant);
   GrantOnlyAfterRequest_P :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !slot_req_i |=> !slot_grant);
-  ReadyLowInReset_P :
-  assert property (@(posedge clk_i) !rst_ni |-> !key_ready);
   ReadyInTime_P :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (enable_i && !slot_req_i && !key_ready) [* ReadyBound]
-      |=> !(enable_i && !slot_req_i && !key_ready));
+      ready_wait [* ReadyBound] |=> !ready_wait);
 
   ReadyRecovered_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      (outstanding_q == OutstandingWidth'(ResultQueueDepth)) ##1
+      (outstanding == OutstandingWidth'(ResultQueueDepth)) ##1
       key_ready);
 
 `endif

@@ -1,4 +1,6 @@
 +incdir+../formal
+../formal/cay_formal_count.sv
+../formal/cay_formal_streak.sv
 ../formal/cay_fifo_props.sv
 ../formal/cay_frontend_props.sv
 ../formal/cay_engine_props.sv
