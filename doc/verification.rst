@@ -148,6 +148,11 @@ gate-level netlist of that build must pass.
        both epochs and retire, actions and default actions, counters with
        interleaved flows and READ-clear at every offset, 44-cycle timing,
        counter clearing after reset
+   * - ``match_unit_counter_carry``
+     - ``match_unit`` with one counter set through the memory to just below
+       a carry into its high half (and below the 64-bit wrap), then hit back
+       to back, one to three cycles apart and around a READ-clear, so that
+       every forward path of the high half carries a nonzero value
    * - ``engine_unit``
      - Slot timing and hold, staging during a held slot, FLIP behind slots in
        flight, drain under a long sink stall, retire, halt and discard, every

@@ -159,6 +159,19 @@ module cay_match_tb
     .init_done_o    (init_done)
   );
 
+  // Counter preload through the memory's address scramble
+  event                    counter_preload_go;
+  int                      counter_preload_index;
+  logic [CounterWidth-1:0] counter_preload_value;
+
+  if (CountersEn) begin : gen_counter_preload
+    always @(counter_preload_go) begin
+      u_resolve.gen_counters.u_counters.u_memory.u_array.gen_flops.mem_q[counter_preload_index] =
+          counter_preload_value ^ u_resolve.gen_counters.u_counters.u_memory.u_array.gen_flops
+          .pattern(RuleIndexWidth'(counter_preload_index));
+    end
+  end
+
   // Reference state
   rule_t                   rules[RuleCount];
   logic [ActionWidth-1:0]  actions[RuleCount];
@@ -1152,6 +1165,53 @@ module cay_match_tb
     busy_rule[1] = rule_s;
   endtask
 
+  // Set one counter behind the pipeline's back, with nothing in flight
+  task automatic preload_counter(int index, logic [CounterWidth-1:0] value);
+    drain();
+    idle(4);
+    counter_preload_index = index;
+    counter_preload_value = value;
+    ->counter_preload_go;
+    counters[index] = value;
+  endtask
+
+  task automatic case_counter_carry();
+    logic [CounterWidth-1:0] starts[3];
+    item_t                   key_r;
+    int                      rule_r;
+    $display("[%0d] case: counter carry into the high half", cycle);
+    starts[0] = 64'h0000_0000_FFFF_FFFD;
+    starts[1] = 64'h0000_0007_FFFF_FFFF;
+    starts[2] = 64'hFFFF_FFFF_FFFF_FFFE;
+    rule_r    = busy_rule[0];
+    key_r     = exact_key(2);
+
+    foreach (starts[s]) begin
+      // Back-to-back hits across the carry
+      preload_counter(rule_r, starts[s]);
+      for (int i = 0; i < 4; i++) send_checked(key_r, 1'b1, rule_r, "carry, back to back");
+      read_table(TableCounter, rule_r, epoch, 1'b0);
+
+      // Hits one, two and three cycles apart, so that each forward path carries
+      for (int gap = 1; gap <= 3; gap++) begin
+        preload_counter(rule_r, starts[s]);
+        for (int i = 0; i < 4; i++) begin
+          send_checked(key_r, 1'b1, rule_r, "carry, spaced");
+          idle(gap - 1);
+        end
+        read_table(TableCounter, rule_r, epoch, 1'b0);
+      end
+
+      // Read-clear right behind a carry, with hits behind it
+      preload_counter(rule_r, starts[s]);
+      for (int i = 0; i < 3; i++) send_checked(key_r, 1'b1, rule_r, "carry before a clear");
+      read_table(TableCounter, rule_r, epoch, 1'b1);
+      for (int i = 0; i < 3; i++) send_checked(key_r, 1'b1, rule_r, "hit after a clear");
+      read_table(TableCounter, rule_r, epoch, 1'b0);
+    end
+    drain();
+  endtask
+
   task automatic case_backpressure();
     item_t it;
     $display("[%0d] case: full queue under a stalled sink", cycle);
@@ -1245,6 +1305,7 @@ module cay_match_tb
     case_priority();
     case_epochs();
     if (CountersEn) case_counters();
+    if (CountersEn && $test$plusargs("counter_carry")) case_counter_carry();
     case_backpressure();
 
     // Random traffic with busy flows and updates
