@@ -153,6 +153,8 @@ gate-level netlist of that build must pass.
        a carry into its high half (and below the 64-bit wrap), then hit back
        to back, one to three cycles apart and around a READ-clear, so that
        every forward path of the high half carries a nonzero value
+       (a copy of ``rtl/cay_counters.sv`` with the carry into the high half
+       removed passed ``match_unit`` and failed this test)
    * - ``engine_unit``
      - Slot timing and hold, staging during a held slot, FLIP behind slots in
        flight, drain under a long sink stall, retire, halt and discard, every
