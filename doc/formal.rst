@@ -136,6 +136,9 @@ entry, so no entry is lost, duplicated or reordered. The environment never pops
 an empty FIFO and pushes into a full one only while it pops. Depths other than
 4 are not proved. The command FIFO of the register window uses depth 64, and
 its full flag and count are covered by the window proof and by simulation.
+The FIFO derives ``full_o`` from the same count register that ``count_o``
+shows, so Yosys finds ``FullMatches_P`` true by construction and removes it
+from the proof model. It is checked only in simulation (``formal_sim``).
 
 Key admission
 -------------
