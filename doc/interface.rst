@@ -838,6 +838,17 @@ best match found before it. A result entry whose valid bit for the key's epoch
 is clear gives length 0. Either case sets STATUS epoch fault. An empty root is
 not a fault.
 
+The host must not write the following images. The block gives a fixed outcome
+for each, but sets no fault bit, so a test must not rely on them:
+
+* A skip byte that lies above address byte 0 (skip greater than depth) is
+  compared with zero.
+* A skip of 9 to 15 is taken as 8.
+* A chunk whose stage is not greater than the node's stage ends the walk with
+  the best match so far.
+* A leaf record of length 0 to 8 cares for no address bit, so it matches every
+  key that reaches it. A length over 128 cares for all 120 bits.
+
 .. list-table:: Bitmap node word (1,024 bits)
    :header-rows: 1
 
@@ -1098,6 +1109,7 @@ the epoch to 0, every valid bit, both roots of each trie, the class, mask and
 range tables, the default actions, the credits, the in-flight counts, the
 command FIFO, the staging buffer, the engine and the STATUS, IRQ_ENABLE,
 LOOKUPS and BANKS registers. Keys, results and commands in flight are lost.
-After reset the block clears the counters (one entry per cycle) and then sets
-ENGINE init done. From the next cycle on it accepts keys and AXI transfers.
+The result fields, ``bresp``, ``rdata`` and ``rresp`` are undefined while
+their valid output is low, also after reset. After reset the block clears the
+counters (one entry per cycle) and then sets ENGINE init done. From the next cycle on it accepts keys and AXI transfers.
 The first keys miss with the default action zero and set no status bit.

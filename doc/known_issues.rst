@@ -177,6 +177,39 @@ Targets and checks
      - ``sw/include/cay_acl_regs.h`` is compiled by no make target, and
        nothing compares it with the register map of the interface
        specification.
+   * - Rule value and care flops on the retire copy
+     - Missed in part. The requirements clock the stored value and mask flops
+       only on writes. An entry has one clock gate, opened for its own writes
+       and for the retire copy after a FLIP, so the 160 value and care flops
+       of every entry are also clocked once per FLIP although they do not
+       change. Because the gate opens for the label and valid halves too,
+       those flops keep an enable, which ASAP7 maps to a hold mux (160 per
+       entry by a Yosys count of one entry, not measured in ``make synth``).
+       The fix is a second gate per entry for the value and care flops,
+       opened only by a select with the fields written. It changes the rule
+       bank, whose layout has passed, so it waits for a new layout of the
+       bank.
+   * - Named widths in the RTL
+     - A review of the RTL found widths and fields written as numbers where
+       the house rules ask for names: the AXI ports of the top and the
+       register window (address, data, strobe, protection and response
+       widths), the register fields that the window picks out by bit
+       position (command opcode, page and word of an address, the padding of
+       the ENGINE and BUILD words), the two-epoch pairs of the rule entry,
+       bank, array and resolve, several fields of the command and trie word
+       types in the package (the 447-bit leaf word filler among them), the
+       byte slices of the trie decode, and the macro depths and widths of
+       the SRAM array wrapper. No static check compares the width of the
+       trie word types with ``TrieWordWidth``. The widths are correct today.
+       The change touches units whose layouts have passed, so it waits for
+       the next layouts. The assertion labels of the wrappers and the FIFO
+       lack the ``_A`` and ``_C`` suffixes that the other modules use.
+   * - Clock gate cell
+     - The clock gate wrapper holds a behavioural latch and AND, which
+       synthesis maps to separate latch and AND cells, not to an integrated
+       clock gate cell of the library. Every unit layout met its gated clock
+       checks, but an integrator should map the wrapper to the library's
+       clock gate cell.
    * - Register window testbench
      - The window has no testbench of its own. It is covered by the
        top-level tests and by the formal proof of its STATUS, flush and
