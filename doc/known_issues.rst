@@ -207,8 +207,8 @@ Targets and checks
    * - Clock gate cell
      - The clock gate wrapper holds a behavioural latch and AND, which
        synthesis maps to separate latch and AND cells, not to an integrated
-       clock gate cell of the library. Every unit layout met its gated clock
-       checks, but an integrator should map the wrapper to the library's
+       clock gate cell of the library. The unit layouts passed with these
+       cells, but an integrator should map the wrapper to the library's
        clock gate cell.
    * - Register window testbench
      - The window has no testbench of its own. It is covered by the
