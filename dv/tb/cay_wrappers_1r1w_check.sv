@@ -33,34 +33,19 @@ module cay_wrappers_1r1w_check #(
       .wdata_i(wdata)
   );
 
-  logic [Width-1:0] model[Words];
-  bit written[Words];
-  logic [AddrWidth-1:0] pool[PoolSize];
-
-  function automatic logic [Width-1:0] random_word();
-    logic [Width-1:0] value = '0;
-    for (int i = 0; i < (Width + 31) / 32; i++) begin
-      value = (value << 32) | Width'($urandom);
-    end
-    return value;
-  endfunction
-
-  function automatic logic [AddrWidth-1:0] random_addr();
-    if ($urandom_range(3) != 0) begin
-      return pool[$urandom_range(PoolSize-1)];
-    end
-    return AddrWidth'($urandom_range(Words - 1));
-  endfunction
+  cay_sram_check_pkg::cay_sram_scoreboard #(
+      .Words   (Words),
+      .Width   (Width),
+      .PoolSize(PoolSize)
+  ) board;
 
   initial begin
     int cycles;
     int reads;
-    int checked;
     int collisions;
     int scrambled;
-    int distinct;
-    logic [Width-1:0] first_value;
 
+    board = new(Name);
     done_o = 1'b0;
     errors_o = 0;
     re = 1'b0;
@@ -71,36 +56,22 @@ module cay_wrappers_1r1w_check #(
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
 
     // Pick addresses at macro edges and a few at random
-    for (int i = 0; i < PoolSize; i++) begin
-      if (i < 16) begin
-        pool[i] = AddrWidth'((((i / 2) * 128) + (i % 2) * 127) % Words);
-      end else begin
-        pool[i] = AddrWidth'($urandom_range(Words - 1));
-      end
-    end
+    board.pool_edges(0, 16, 128);
+    board.pool_random(16);
 
     // Read unwritten words to see the random initial contents
-    distinct = 0;
     for (int i = 0; i < 32; i++) begin
       @(negedge clk_i);
       re = 1'b1;
       raddr = AddrWidth'((i * Words) / 32);
       @(negedge clk_i);
       re = 1'b0;
-      if (i == 0) first_value = rdata;
-      else if (rdata != first_value) distinct++;
+      board.note_initial(i, rdata);
     end
-    if (distinct == 0) begin
-      $display("%s: TEST FAILED initial contents are all %h", Name, first_value);
-      errors_o++;
-    end else begin
-      $display("%s: initial contents random, %0d of 31 reads differ from the first", Name,
-               distinct);
-    end
+    board.check_initial(32);
 
     // Random traffic with reads and writes of the same word in one cycle
     reads = 0;
-    checked = 0;
     collisions = 0;
     scrambled = 0;
     for (int cycle = 0; cycle <= cycles; cycle++) begin
@@ -111,35 +82,25 @@ module cay_wrappers_1r1w_check #(
         reads++;
         if (we && (waddr == raddr)) begin
           collisions++;
-          if ((rdata !== wdata) && (!written[raddr] || (rdata !== model[raddr]))) begin
+          if ((rdata !== wdata) && (!board.written[raddr] || (rdata !== board.model[raddr]))) begin
             scrambled++;
           end
-        end else if (written[raddr]) begin
-          checked++;
-          if (rdata !== model[raddr]) begin
-            errors_o++;
-            if (errors_o < 10) begin
-              $display("%s: TEST FAILED read %h gave %h, expected %h", Name, raddr, rdata,
-                       model[raddr]);
-            end
-          end
+        end else begin
+          board.check_read(raddr, rdata);
         end
       end
-      if (we) begin
-        model[waddr]   = wdata;
-        written[waddr] = 1'b1;
-      end
+      if (we) board.write(waddr, wdata);
 
       // Drive the next read and write
       re = ($urandom_range(9) < 6) && (cycle < cycles);
       we = ($urandom_range(9) < 6) && (cycle < cycles);
-      raddr = random_addr();
-      waddr = ($urandom_range(4) == 0) ? raddr : random_addr();
-      wdata = random_word();
+      raddr = board.random_addr($urandom_range(3) != 0);
+      waddr = ($urandom_range(4) == 0) ? raddr : board.random_addr($urandom_range(3) != 0);
+      wdata = board.random_word();
 
       if ((cycle + 1) % 5000 == 0) begin
         $display("%s: %0d cycles, %0d reads, %0d checked, %0d collisions, %0d errors", Name,
-                 cycle + 1, reads, checked, collisions, errors_o);
+                 cycle + 1, reads, board.checked, collisions, board.errors);
       end
     end
 
@@ -147,12 +108,13 @@ module cay_wrappers_1r1w_check #(
     if ((collisions >= 20) && (scrambled == 0)) begin
       $display("%s: TEST FAILED %0d colliding reads all returned old or new data", Name,
                collisions);
-      errors_o++;
+      board.errors++;
     end
 
     $display("%s: done, %0d reads, %0d checked, %0d of %0d collisions scrambled, %0d errors", Name,
-             reads, checked, scrambled, collisions, errors_o);
-    done_o = 1'b1;
+             reads, board.checked, scrambled, collisions, board.errors);
+    errors_o = board.errors;
+    done_o   = 1'b1;
   end
 
 endmodule

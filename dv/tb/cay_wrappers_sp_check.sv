@@ -31,34 +31,19 @@ module cay_wrappers_sp_check #(
       .rdata_o(rdata)
   );
 
-  logic [Width-1:0] model[Words];
-  bit written[Words];
-  logic [AddrWidth-1:0] pool[PoolSize];
-
-  function automatic logic [Width-1:0] random_word();
-    logic [Width-1:0] value = '0;
-    for (int i = 0; i < (Width + 31) / 32; i++) begin
-      value = (value << 32) | Width'($urandom);
-    end
-    return value;
-  endfunction
-
-  function automatic logic [AddrWidth-1:0] random_addr();
-    if ($urandom_range(1) == 0) begin
-      return pool[$urandom_range(PoolSize-1)];
-    end
-    return AddrWidth'($urandom_range(Words - 1));
-  endfunction
+  cay_sram_check_pkg::cay_sram_scoreboard #(
+      .Words   (Words),
+      .Width   (Width),
+      .PoolSize(PoolSize)
+  ) board;
 
   initial begin
     int cycles;
     int reads;
-    int checked;
-    int distinct;
-    logic [Width-1:0] first_value;
     logic [Width-1:0] held;
     bit held_valid;
 
+    board = new(Name);
     done_o = 1'b0;
     errors_o = 0;
     ce = 1'b0;
@@ -68,20 +53,13 @@ module cay_wrappers_sp_check #(
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
 
     // Pick addresses at tile edges and a few at random
-    pool[0] = '0;
-    pool[1] = AddrWidth'(Words - 1);
-    for (int i = 2; i < PoolSize; i++) begin
-      if (i < 16) begin
-        pool[i] = AddrWidth'((((i / 2) * 256) + (i % 2) * 255) % Words);
-      end else if (i < 32) begin
-        pool[i] = AddrWidth'((((i / 2) * 2048) + (i % 2) * 2047) % Words);
-      end else begin
-        pool[i] = AddrWidth'($urandom_range(Words - 1));
-      end
-    end
+    board.pool[0] = '0;
+    board.pool[1] = AddrWidth'(Words - 1);
+    board.pool_edges(2, 16, 256);
+    board.pool_edges(16, 32, 2048);
+    board.pool_random(32);
 
     // Read unwritten words to see the random initial contents
-    distinct = 0;
     for (int i = 0; i < 32; i++) begin
       @(negedge clk_i);
       ce   = 1'b1;
@@ -89,20 +67,12 @@ module cay_wrappers_sp_check #(
       addr = AddrWidth'((i * Words) / 32);
       @(negedge clk_i);
       ce = 1'b0;
-      if (i == 0) first_value = rdata;
-      else if (rdata != first_value) distinct++;
+      board.note_initial(i, rdata);
     end
-    if (distinct == 0) begin
-      $display("%s: TEST FAILED initial contents are all %h", Name, first_value);
-      errors_o++;
-    end else begin
-      $display("%s: initial contents random, %0d of 31 reads differ from the first", Name,
-               distinct);
-    end
+    board.check_initial(32);
 
     // Random traffic, checking every read and the hold of rdata on idle cycles
     reads = 0;
-    checked = 0;
     held_valid = 1'b0;
     held = '0;
     for (int cycle = 0; cycle <= cycles; cycle++) begin
@@ -112,26 +82,16 @@ module cay_wrappers_sp_check #(
 
       // Check the access of the last edge
       if (ce && we) begin
-        model[addr] = wdata;
-        written[addr] = 1'b1;
+        board.write(addr, wdata);
         held_valid = 1'b0;
       end else if (ce) begin
         reads++;
-        if (written[addr]) begin
-          checked++;
-          if (rdata !== model[addr]) begin
-            errors_o++;
-            if (errors_o < 10) begin
-              $display("%s: TEST FAILED read %h gave %h, expected %h", Name, addr, rdata,
-                       model[addr]);
-            end
-          end
-        end
+        board.check_read(addr, rdata);
         held = rdata;
         held_valid = 1'b1;
       end else if (held_valid && (rdata !== held)) begin
-        errors_o++;
-        if (errors_o < 10) begin
+        board.errors++;
+        if (board.errors < 10) begin
           $display("%s: TEST FAILED rdata changed on an idle cycle", Name);
         end
       end
@@ -140,17 +100,19 @@ module cay_wrappers_sp_check #(
       op = $urandom_range(9);
       ce = (op < 8) && (cycle < cycles);
       we = op < 4;
-      addr = random_addr();
-      wdata = random_word();
+      addr = board.random_addr($urandom_range(1) == 0);
+      wdata = board.random_word();
 
       if ((cycle + 1) % 5000 == 0) begin
         $display("%s: %0d cycles, %0d reads, %0d checked, %0d errors", Name, cycle + 1, reads,
-                 checked, errors_o);
+                 board.checked, board.errors);
       end
     end
 
-    $display("%s: done, %0d reads, %0d checked, %0d errors", Name, reads, checked, errors_o);
-    done_o = 1'b1;
+    $display("%s: done, %0d reads, %0d checked, %0d errors", Name, reads, board.checked,
+             board.errors);
+    errors_o = board.errors;
+    done_o   = 1'b1;
   end
 
 endmodule

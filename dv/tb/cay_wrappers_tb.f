@@ -1,3 +1,4 @@
+cay_sram_check_pkg.sv
 cay_wrappers_sp_check.sv
 cay_wrappers_1r1w_check.sv
 cay_wrappers_fifo_check.sv
