@@ -782,6 +782,14 @@ module cay_engine_tb
     tick();
   endtask
 
+  // Send one command and wait until the engine has finished it
+  task automatic run_command(int unsigned opcode, int unsigned table_code, int unsigned index,
+                             bit clear = 1'b0);
+    push_command(opcode, table_code, index, clear);
+    tick();
+    wait_quiet();
+  endtask
+
   function automatic bit quiet();
     return host_q.size() == 0 && fifo_q.size() == 0 && expected_slots.size() == 0 && !slot_held
         && !drain_expected && !read_pending && !expect_req && expect_errors == '0
@@ -852,6 +860,14 @@ module cay_engine_tb
              slots_done, reads_done, flips_done, errors);
   endtask
 
+  // Read every table present that can be read
+  task automatic read_each_table();
+    for (int unsigned t = 0; t < 15; t++) begin
+      if (!table_in_build(t) || t == TableRule) continue;
+      run_command(OpRead, t, valid_index(t));
+    end
+  endtask
+
   // Run the tests
 
   // Write every table present, then read back what can be read
@@ -861,12 +877,7 @@ module cay_engine_tb
       stage_and_write(t, valid_index(t), image_words(t));
       wait_quiet();
     end
-    for (int unsigned t = 0; t < 15; t++) begin
-      if (!table_in_build(t) || t == TableRule) continue;
-      push_command(OpRead, t, valid_index(t));
-      tick();
-      wait_quiet();
-    end
+    read_each_table();
   endtask
 
   // Stage a second node while the first write holds the bus
@@ -908,9 +919,7 @@ module cay_engine_tb
       for (int unsigned t = 0; t <= 6; t++) begin
         if (!table_in_build(t)) continue;
         stage_and_write(t, valid_index(t), image_words(t));
-        push_command(OpFlip, 0, 0);
-        tick();
-        wait_quiet();
+        run_command(OpFlip, 0, 0);
       end
     end
     keys_on = 1'b1;
@@ -934,24 +943,13 @@ module cay_engine_tb
 
   // Read every readable table, and a counter with and without clear
   task automatic test_reads();
-    for (int unsigned t = 0; t < 15; t++) begin
-      if (!table_in_build(t) || t == TableRule) continue;
-      push_command(OpRead, t, valid_index(t));
-      tick();
-      wait_quiet();
-    end
+    read_each_table();
     if (CountersEn) begin
       for (int unsigned i = 0; i < 3; i++) begin
-        push_command(OpRead, TableCounter, 100 + i);
-        tick();
-        wait_quiet();
-        push_command(OpRead, TableCounter, 100 + i, 1'b1);
-        tick();
-        wait_quiet();
+        run_command(OpRead, TableCounter, 100 + i);
+        run_command(OpRead, TableCounter, 100 + i, 1'b1);
         if (readback[63:0] != 64'(1000 + 7 * (100 + i))) fail("counter read-back wrong");
-        push_command(OpRead, TableCounter, 100 + i);
-        tick();
-        wait_quiet();
+        run_command(OpRead, TableCounter, 100 + i);
         if (readback[63:0] != 64'd0) fail("counter not cleared by READ with clear");
       end
       push_command(OpRead, TableCounter, 2047, 1'b1);
@@ -992,9 +990,7 @@ module cay_engine_tb
 
     // Resend the update
     stage_and_write(TableDefaultAction, 0, 2);
-    push_command(OpFlip, 0, 0);
-    tick();
-    wait_quiet();
+    run_command(OpFlip, 0, 0);
     if (model_epoch == start_epoch) fail("FLIP did not run after recovery");
 
     // Overflow the FIFO with commands behind a held slot
@@ -1042,9 +1038,7 @@ module cay_engine_tb
     for (int w = 0; w < 4; w++) push_data(w, 32'hdead_0000 | w);
     tick(8);
     write_status(5'b00001);
-    push_command(OpWrite, TableDefaultAction, 0);
-    tick();
-    wait_quiet();
+    run_command(OpWrite, TableDefaultAction, 0);
 
     // Clear early while the discards still run, with entries queued behind a drain
     key_rate = 100;
@@ -1060,9 +1054,7 @@ module cay_engine_tb
     write_status(status | 5'b00110);
     recover();
     key_rate = 80;
-    push_command(OpWrite, TableAction, 3);
-    tick();
-    wait_quiet();
+    run_command(OpWrite, TableAction, 3);
   endtask
 
   // Sweep every opcode, table and clear bit over the edges of each index range
@@ -1082,9 +1074,7 @@ module cay_engine_tb
         for (int clear = 0; clear < 2; clear++) begin
           foreach (indexes[i]) begin
             if (opcode == OpFlip && (t > 1 || i > 1)) continue;
-            push_command(opcode, t, indexes[i] & 16'hffff, clear[0]);
-            tick();
-            wait_quiet();
+            run_command(opcode, t, indexes[i] & 16'hffff, clear[0]);
             if (status[StatusWidth-2:0] != '0) recover();
             tested++;
           end
