@@ -343,15 +343,10 @@ module cay_host_tb;
     host.emit_before_flip(q);
     model.apply_all(q);
     void'(check_walks(model, 1, 1, set, zero, host.next_encoder[1], per_prefix, {what, " before flip"}));
-    q.delete();
-    host.emit_flip(q);
-    host.emit_after_flip(q);
-    model.apply_all(q);
-    host.flipped();
+    flip_and_retire(host, model);
     void'(check_walks(model, 1, 1, set, zero, host.cur_encoder[1], per_prefix, {what, " after flip"}));
     void'(check_walks(model, 1, 0, set, zero, host.cur_encoder[1], 1, {what, " retired epoch"}));
-    check(model.errors == 0, $sformatf("%s: %0d image model errors, last: %s", what, model.errors,
-                                       model.last_error));
+    check_model(model, {what, ": "});
   endtask
 
   task automatic test_trie_random();
@@ -381,10 +376,23 @@ module cay_host_tb;
   function automatic void commit(cay_host host, cay_image_model model);
     cay_axi_write_t q[$];
     host.emit_before_flip(q);
+    model.apply_all(q);
+    flip_and_retire(host, model);
+  endfunction
+
+  // Apply the flip and the retire writes of an update already written before the flip
+  function automatic void flip_and_retire(cay_host host, cay_image_model model);
+    cay_axi_write_t q[$];
     host.emit_flip(q);
     host.emit_after_flip(q);
     model.apply_all(q);
     host.flipped();
+  endfunction
+
+  // Fail on errors the image model found while applying writes
+  function automatic void check_model(cay_image_model model, string what = "");
+    check(model.errors == 0, $sformatf("%s%0d image model errors, last: %s", what, model.errors,
+                                       model.last_error));
   endfunction
 
   // Single-prefix deletes and adds near capacity
@@ -469,11 +477,7 @@ module cay_host_tb;
                            2, $sformatf("change %0d, current epoch", n)));
         void'(check_probes(model, 1, !host.current_epoch, live, sample, 1'b0, host.next_encoder[1],
                            2, $sformatf("change %0d, next epoch", n)));
-        q.delete();
-        host.emit_flip(q);
-        host.emit_after_flip(q);
-        model.apply_all(q);
-        host.flipped();
+        flip_and_retire(host, model);
         void'(check_probes(model, 1, host.current_epoch, live, sample, 1'b0, host.cur_encoder[1], 2,
                            $sformatf("change %0d, after retire", n)));
       end
@@ -481,7 +485,7 @@ module cay_host_tb;
 
     // Check every prefix at the end
     void'(check_walks(model, 1, host.current_epoch, live, 1'b0, host.cur_encoder[1], 1, "after the changes"));
-    check(model.errors == 0, $sformatf("%0d image model errors, last: %s", model.errors, model.last_error));
+    check_model(model);
     $display("   %0d committed, %0d rejected, %0d prefixes at the end, %0.1f trie words and %0.1f labels written per change, %0.2f s per change",
              committed, rejected, live.size(), real'(words) / (committed + 1e-9),
              real'(labels) / (committed + 1e-9), (wall_seconds() - t0) / changes);
@@ -810,7 +814,7 @@ module cay_host_tb;
       model.apply_all(q);
       check_classify(model, next, host.current_epoch, 300, "new epoch after retire", bank_sum, keys);
     end
-    check(model.errors == 0, $sformatf("%0d image model errors, last: %s", model.errors, model.last_error));
+    check_model(model);
     $display("   %0d keys, %0.2f banks enabled per key", keys, bank_sum / keys);
   endtask
 
@@ -820,7 +824,6 @@ module cay_host_tb;
     cay_image_model model = new(1, 1, 1);
     cay_prefix_t pool[$];
     cay_rule_set set = new();
-    cay_axi_write_t q[$];
     string reason;
     real bank_sum = 0;
     int unsigned keys = 0;
@@ -836,11 +839,7 @@ module cay_host_tb;
       end
     end
     check(host.stage(set, reason), {"class set rejected: ", reason});
-    host.emit_before_flip(q);
-    host.emit_flip(q);
-    host.emit_after_flip(q);
-    model.apply_all(q);
-    host.flipped();
+    commit(host, model);
     check_classify(model, set, host.current_epoch, 2000, "eight classes", bank_sum, keys);
     $display("   %0d keys, %0.2f banks enabled per key", keys, bank_sum / keys);
     check(bank_sum / keys <= 3.0, "more than 3.0 banks per key on the class mix");
@@ -866,16 +865,11 @@ module cay_host_tb;
     host.scheme = SchemeExclusive;
     check(host.stage(set, reason), {"re-encode set rejected: ", reason});
     $display("   exclusive labels up to %0d bits", host.next_encoder[1].max_len);
-    host.emit_before_flip(q);
-    host.emit_flip(q);
-    host.emit_after_flip(q);
-    model.apply_all(q);
-    host.flipped();
+    commit(host, model);
 
     host.reencode(SchemeAdaptive);
     check(host.last_ok, {"re-encode rejected: ", host.last_reason});
     $display("   adaptive labels up to %0d bits", host.next_encoder[1].max_len);
-    q.delete();
     host.emit_before_flip(q);
     foreach (q[i]) begin
       if (q[i].addr == RegCmd && q[i].data[2:0] == 3'd1) begin
@@ -889,13 +883,9 @@ module cay_host_tb;
     model.apply_all(q);
     check_classify(model, set, host.current_epoch, 1000, "re-encode, current epoch", bank_sum, keys);
     check_classify(model, set, !host.current_epoch, 1000, "re-encode, next epoch", bank_sum, keys);
-    q.delete();
-    host.emit_flip(q);
-    host.emit_after_flip(q);
-    model.apply_all(q);
-    host.flipped();
+    flip_and_retire(host, model);
     check_classify(model, set, host.current_epoch, 1000, "re-encode, after retire", bank_sum, keys);
-    check(model.errors == 0, $sformatf("%0d image model errors, last: %s", model.errors, model.last_error));
+    check_model(model);
   endtask
 
   // Winner of an ordered rule list
@@ -992,11 +982,7 @@ module cay_host_tb;
         model.apply_all(q);
         check_classify(model, prior, host.current_epoch, 100, "current epoch", bank_sum, keys);
         check_classify(model, next, !host.current_epoch, 100, "next epoch", bank_sum, keys);
-        q.delete();
-        host.emit_flip(q);
-        host.emit_after_flip(q);
-        model.apply_all(q);
-        host.flipped();
+        flip_and_retire(host, model);
         for (int k = 0; k < 200; k++) begin
           cay_rule_set only = new();
           cay_key_t key;
@@ -1015,7 +1001,7 @@ module cay_host_tb;
         end
       end
     end
-    check(model.errors == 0, $sformatf("%0d image model errors, last: %s", model.errors, model.last_error));
+    check_model(model);
     $display("   %0d modified, %0d moved, %0d rejected, %0d rules valid", modified, moved, rejected,
              host.current_set.count());
     foreach (why[kind]) $display("   rejected %0d times: %s...", why[kind], kind);
@@ -1050,7 +1036,7 @@ module cay_host_tb;
           $sformatf("%0d labels changed for %0d prefixes below the roots", host.labels_changed, below));
     commit(host, model);
     void'(check_walks(model, 1, host.current_epoch, live, 1'b0, host.cur_encoder[1], 1, "after the re-encode"));
-    check(model.errors == 0, $sformatf("%0d image model errors, last: %s", model.errors, model.last_error));
+    check_model(model);
   endtask
 
   // Host rejections
