@@ -647,6 +647,30 @@ module cay_frontend_tb;
     end
   endfunction
 
+  // Compare the side word mask and the range vectors with the model or a known answer
+  function automatic void compare_bank_mask(string source, logic [BankCount-1:0] expected,
+                                            pipe_entry_t e);
+    if (side.bank_mask !== expected) begin
+      fail($sformatf("bank_mask %h, %s %h (tag %h)", side.bank_mask, source, expected, e.key.tag));
+    end
+  endfunction
+
+  function automatic void compare_ranges(string source, logic [RangeCount-1:0] src_expected,
+                                         logic [RangeCount-1:0] dst_expected, pipe_entry_t e);
+    if ((src_range !== src_expected) || (dst_range !== dst_expected)) begin
+      fail($sformatf(
+           "ranges %h %h, %s %h %h (ports %0d %0d)",
+           src_range,
+           dst_range,
+           source,
+           src_expected,
+           dst_expected,
+           e.key.src_port,
+           e.key.dst_port
+           ));
+    end
+  endfunction
+
   // Check read returns against the expected image
   function automatic void check_return(
       string unit_name, logic rd_valid, logic [ReadBits-1:0] rd_data, ref bit pending,
@@ -766,44 +790,13 @@ module cay_frontend_tb;
           || (side.dst_port !== side_entry.key.dst_port)) begin
         fail($sformatf("side fields differ from the key (tag %h)", side_entry.key.tag));
       end
-      if (side.bank_mask !== side_entry.bank_mask) begin
-        fail($sformatf(
-             "bank_mask %h, model %h (tag %h)",
-             side.bank_mask,
-             side_entry.bank_mask,
-             side_entry.key.tag
-             ));
+      compare_bank_mask("model", side_entry.bank_mask, side_entry);
+      if (side_entry.check_mask) begin
+        compare_bank_mask("known answer", side_entry.known_mask, side_entry);
       end
-      if (side_entry.check_mask && (side.bank_mask !== side_entry.known_mask)) begin
-        fail($sformatf(
-             "bank_mask %h, known answer %h (tag %h)",
-             side.bank_mask,
-             side_entry.known_mask,
-             side_entry.key.tag
-             ));
-      end
-      if ((src_range !== side_entry.src_range) || (dst_range !== side_entry.dst_range)) begin
-        fail($sformatf(
-             "ranges %h %h, model %h %h (ports %0d %0d)",
-             src_range,
-             dst_range,
-             side_entry.src_range,
-             side_entry.dst_range,
-             side_entry.key.src_port,
-             side_entry.key.dst_port
-             ));
-      end
-      if (side_entry.check_ranges && ((src_range !== side_entry.known_src)
-                                      || (dst_range !== side_entry.known_dst))) begin
-        fail($sformatf(
-             "ranges %h %h, known answer %h %h (ports %0d %0d)",
-             src_range,
-             dst_range,
-             side_entry.known_src,
-             side_entry.known_dst,
-             side_entry.key.src_port,
-             side_entry.key.dst_port
-             ));
+      compare_ranges("model", side_entry.src_range, side_entry.dst_range, side_entry);
+      if (side_entry.check_ranges) begin
+        compare_ranges("known answer", side_entry.known_src, side_entry.known_dst, side_entry);
       end
     end
 
@@ -1087,11 +1080,18 @@ module cay_frontend_tb;
     end
   endtask
 
-  // Send known-answer keys for the reset values of every table
-  task automatic probe_reset_values();
-    probe_classes(1'b0);
-    probe_ranges(1'b0);
+  // Send known-answer keys for the reset values or for the programmed tables
+  task automatic probe_tables(bit use_table);
+    probe_classes(use_table);
+    probe_ranges(use_table);
     wait_keys();
+  endtask
+
+  // Probe the tables, then read every entry of both copies
+  task automatic probe_and_read_back(bit use_table);
+    probe_tables(use_table);
+    read_all();
+    wait_engine();
   endtask
 
   task automatic check_window(string name, bit with_slots);
@@ -1119,7 +1119,7 @@ module cay_frontend_tb;
 
     // Start in reset with keys offered; give reset an edge, because an
     // asynchronous reset that starts low never fires in simulation
-    rst_ni        = 1'b1;
+    rst_ni = 1'b1;
     #1;
     rst_ni        = 1'b0;
     key_valid     = 1'b0;
@@ -1141,9 +1141,7 @@ module cay_frontend_tb;
     // Check reset values
     $display("[1] reset values: default mask all ones, ranges lo = hi = 0");
     wait_cycles(8);
-    probe_reset_values();
-    read_all();
-    wait_engine();
+    probe_and_read_back(1'b0);
 
     // Program class table and ranges in the next copy
     $display("[2] class priority, ternary match and range edges across a flip");
@@ -1159,31 +1157,19 @@ module cay_frontend_tb;
     wait_engine();
 
     // Check that keys of the current epoch still see the reset copy
-    probe_classes(1'b0);
-    probe_ranges(1'b0);
-    wait_keys();
-    read_all();
-    wait_engine();
+    probe_and_read_back(1'b0);
 
     // Flip, then check that keys see the written copy
     push_flip();
     wait_engine();
-    probe_classes(1'b1);
-    probe_ranges(1'b1);
-    wait_keys();
-    read_all();
-    wait_engine();
+    probe_and_read_back(1'b1);
 
     // Change the next copy, then flip back and forth
     $display("[3] double buffer: write next copy, read both, flip and retire");
     write_class(1, 1'b1, 10'h000, 10'h000, 8'h00, 8'h00, 16'h8000);
     write_range(1, 3, 16'd7, 16'd7);
     wait_engine();
-    probe_classes(1'b1);
-    probe_ranges(1'b1);
-    wait_keys();
-    read_all();
-    wait_engine();
+    probe_and_read_back(1'b1);
 
     // Check that the catch-all entry wins after the flip and again after the retire copy
     for (int round = 0; round < 2; round++) begin
@@ -1274,7 +1260,7 @@ module cay_frontend_tb;
         flip_rate = 0;
         key_rate  = 0;
         wait_engine();
-        probe_reset_values();
+        probe_tables(1'b0);
       end
       $display("  reset round %0d done at cycle %0d", i, cycle);
     end
