@@ -608,8 +608,10 @@ missing.
      - Met
    * - 16 banks of 128 entries, value and mask flops clocked only on writes
      - ``make synth`` (*Results* of *Timing*), ``match_unit``
-     - Met by structure, with 2,088 clock gates at full size. No test
-       observes the gating
+     - Missed in part. Each entry has its own clock gate (2,088 gates at
+       full size), but the retire copy after a FLIP also clocks the value
+       and care flops (Known issues, Rule value and care flops on the retire
+       copy). No test observes the gating
    * - Operands isolated in the banks that the class mask leaves off
      - ``make test``. ``match_unit`` and ``acl_spec_classes`` check only that
        a disabled bank reports no match
