@@ -8,6 +8,7 @@ module cay_trie_tb;
   localparam int unsigned Depth = AtAssembly - AtTrie;
   localparam int unsigned RingSize = 64;
   localparam int unsigned SetSize = 160;
+  localparam int unsigned StageStep = LatTrieStages / StageCount;
 
   typedef struct packed {
     logic             valid;
@@ -17,6 +18,14 @@ module cay_trie_tb;
     logic [1:0]       lpm_on;
     cay_label_t [1:0] lpm;
   } expect_t;
+
+  // Stages that the walk of a key or a slot marker reaches
+  typedef struct packed {
+    logic [1:0]                 key;
+    logic [1:0][StageCount-1:0] walk;
+    logic [1:0][StageCount-1:0] open;
+    logic [1:0][StageCount-1:0] slot;
+  } reach_t;
 
   typedef struct packed {
     logic                      on;
@@ -80,6 +89,17 @@ module cay_trie_tb;
       .epoch_fault_o(epoch_fault_o[1])
   );
 
+  // Stage SRAM enables of both tries
+  logic [1:0][StageCount-1:1] stage_ce;
+  logic [1:0][StageCount-1:1] stage_we;
+
+  for (genvar s = 1; s < StageCount; s++) begin : gen_probe
+    assign stage_ce[0][s] = u_src.gen_stage[s].u_stage.u_sram.ce_i;
+    assign stage_we[0][s] = u_src.gen_stage[s].u_stage.u_sram.we_i;
+    assign stage_ce[1][s] = u_dst.gen_stage[s].u_stage.u_sram.ce_i;
+    assign stage_we[1][s] = u_dst.gen_stage[s].u_stage.u_sram.we_i;
+  end
+
   // Model and reference state
   trie_shadow shadow[2];
   trie_builder builder[2];
@@ -87,6 +107,7 @@ module cay_trie_tb;
   prefix_t key_set[2][$];
   bit [1:0] lpm_on;
   expect_t ring[RingSize];
+  reach_t reach_ring[RingSize];
 
   // Stimulus state
   longint cycle;
@@ -121,6 +142,10 @@ module cay_trie_tb;
   int unsigned jumps_built;
   int unsigned only_children_built;
   int unsigned depth15_built;
+  int unsigned walk_reads[2];
+  int unsigned slot_accesses;
+  int unsigned reads_off;
+  int unsigned stage_errors;
 
   function automatic void fail(string message);
     errors++;
@@ -151,16 +176,26 @@ module cay_trie_tb;
   endfunction
 
   // Expected label of a key from the walk of the shadow and from the prefix list
-  function automatic expect_t expect_key(logic [1:0][AddrWidth-1:0] addr, logic epoch);
+  function automatic expect_t expect_key(logic [1:0][AddrWidth-1:0] addr, logic epoch,
+                                         output reach_t reach);
     expect_t e = '0;
     e.valid = 1'b1;
+    reach   = '0;
     for (int unsigned dir = 0; dir < 2; dir++) begin
       visit_t path[$];
       int result;
       int length;
       bit fault;
-      e.known[dir] = shadow[dir].walk(addr[dir], epoch, e.walk[dir], fault, result, path);
-      e.fault[dir] = fault;
+      e.known[dir]   = shadow[dir].walk(addr[dir], epoch, e.walk[dir], fault, result, path);
+      e.fault[dir]   = fault;
+
+      // Mark the stages read, and leave the stages after an unwritten word open
+      reach.key[dir] = 1'b1;
+      foreach (path[i]) reach.walk[dir][path[i].stage] = 1'b1;
+      if (!e.known[dir]) begin
+        int unsigned last = (path.size() > 0) ? int'(path[$].stage) : 0;
+        reach.open[dir] = ~((StageCount'(1) << (last + 1)) - 1);
+      end
       e.lpm_on[dir] = lpm_on[epoch];
       e.lpm[dir] = lpm(lpm_set[dir][epoch], addr[dir], epoch, length);
       if (lpm_on[epoch] && length >= 0) begin
@@ -226,12 +261,53 @@ module cay_trie_tb;
     end
   endtask
 
+  // Name what reaches a stage
+  function automatic string stage_user(reach_t r, int unsigned dir, int unsigned s);
+    if (r.slot[dir][s]) return "slot";
+    if (r.walk[dir][s]) return "walk into it";
+    if (r.key[dir]) return "key that does not walk into it";
+    return "bubble";
+  endfunction
+
+  // Match every stage SRAM enable with a walk or slot marker that reaches the
+  // stage in this cycle
+  task automatic check_stage_reads();
+    for (int unsigned dir = 0; dir < 2; dir++) begin
+      for (int unsigned s = 1; s < StageCount; s++) begin
+        reach_t r = reach_ring[int'((cycle+RingSize-StageStep*s)%RingSize)];
+        bit walk = r.walk[dir][s];
+        bit slot = r.slot[dir][s];
+        bit read = stage_ce[dir][s] && !stage_we[dir][s];
+        bit write = stage_ce[dir][s] && stage_we[dir][s];
+
+        if (read && walk) walk_reads[dir]++;
+        if (stage_ce[dir][s] && slot) slot_accesses++;
+        if (r.key[dir] && !walk && !stage_ce[dir][s]) reads_off++;
+
+        if (read && !walk && !slot && !r.open[dir][s]) begin
+          stage_errors++;
+          fail($sformatf("dir %0d stage %0d SRAM read for a %s", dir, s, stage_user(r, dir, s)));
+        end
+        if (write && !slot) begin
+          stage_errors++;
+          fail($sformatf("dir %0d stage %0d SRAM write without a slot", dir, s));
+        end
+        if ((walk || slot) && !stage_ce[dir][s]) begin
+          stage_errors++;
+          fail($sformatf(
+               "dir %0d stage %0d SRAM not enabled for a %s", dir, s, stage_user(r, dir, s)));
+        end
+      end
+    end
+  endtask
+
   // Start, hold and end slots, then drive this cycle's key, marker or bubble.
   // Slots follow the engine, which picks the next cycle's slot. The op goes out
   // every cycle and the other fields only with a load. Between loads they carry
   // noise that the slot registers must not take.
   task automatic drive_inputs();
     expect_t e = '0;
+    reach_t reach = '0;
     bit want_key;
     logic epoch;
     logic [1:0][AddrWidth-1:0] addr;
@@ -305,18 +381,24 @@ module cay_trie_tb;
       ctl_i = '{valid: 1'b0, slot: 1'b1, epoch: epoch};
       shadow[0].apply(current_op);
       shadow[1].apply(current_op);
+      for (int unsigned dir = 0; dir < 2; dir++) begin
+        if (current_op.table_id == shadow[dir].trie_table)
+          reach.slot[dir][int'(current_op.index)/StageWords] = 1'b1;
+      end
     end else if (want_key) begin
       ctl_i = '{valid: 1'b1, slot: 1'b0, epoch: epoch};
-      e = expect_key(addr, epoch);
+      e = expect_key(addr, epoch, reach);
     end else begin
       ctl_i = '{valid: 1'b0, slot: 1'b0, epoch: epoch};
     end
     ring[int'((cycle+Depth)%RingSize)] = e;
+    reach_ring[int'(cycle%RingSize)]   = reach;
   endtask
 
   task automatic tick();
     @(negedge clk_i);
     cycle++;
+    check_stage_reads();
     check_outputs();
     drive_inputs();
   endtask
@@ -389,6 +471,7 @@ module cay_trie_tb;
     @(negedge clk_i);
     rst_ni = 1'b0;
     foreach (ring[i]) ring[i] = '0;
+    foreach (reach_ring[i]) reach_ring[i] = '0;
     hold = 0;
     read_pending = 1'b0;
     marker_cycle = -1;
@@ -402,6 +485,7 @@ module cay_trie_tb;
     repeat (cycles) @(negedge clk_i);
     cycle += cycles + 1;
     rst_ni = 1'b1;
+    check_stage_reads();
     check_outputs();
     drive_inputs();
   endtask
@@ -434,6 +518,7 @@ module cay_trie_tb;
     slot_data_i = '0;
     current_focus = '0;
     foreach (ring[i]) ring[i] = '0;
+    foreach (reach_ring[i]) reach_ring[i] = '0;
 
     // Reset, then keys on empty roots
     $display("[%0d] reset, keys against empty roots", cycle);
@@ -684,7 +769,13 @@ module cay_trie_tb;
         "[%0d] matches of /0 %0d, of /128 %0d, by length mod 8: %0d %0d %0d %0d %0d %0d %0d %0d",
         cycle, zero_matches, host_matches, length_class[0], length_class[1], length_class[2],
         length_class[3], length_class[4], length_class[5], length_class[6], length_class[7]);
+    $display(
+        "[%0d] stage SRAM reads: %0d source and %0d destination walks, %0d slot accesses, %0d key passes with the SRAM off, %0d enable errors",
+        cycle, walk_reads[0], walk_reads[1], slot_accesses, reads_off, stage_errors);
     if (unknown_walks != 0) fail("some keys reached entries the test never wrote");
+    if (walk_reads[0] == 0 || walk_reads[1] == 0 || reads_off == 0 || slot_accesses == 0) begin
+      fail("stage reads missed a case the test must cover");
+    end
     if (leaves_built == 0 || skips_built == 0 || jumps_built == 0 || depth15_built == 0
         || only_children_built == 0) begin
       fail("images missed a structure the test must cover");
