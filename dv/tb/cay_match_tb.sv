@@ -26,8 +26,10 @@ module cay_match_tb
   localparam int unsigned ResetCycles = 3;
   localparam int unsigned InitCycles = CountersEn ? RuleCount : 1;
   localparam logic [BankCount-1:0] AllBanks = '1;
+  localparam int unsigned OperandBits = $bits(cay_search_key_t) + $bits(cay_label_pair_t) + 1;
 
   typedef logic [SlotDataBits-1:0] slot_data_t;
+  typedef logic [OperandBits-1:0] operand_t;
 
   typedef enum int {
     ItemBubble,
@@ -159,6 +161,14 @@ module cay_match_tb
     .init_done_o    (init_done)
   );
 
+  // Operand registers of every bank
+  operand_t [BankCount-1:0] operand;
+
+  for (genvar b = 0; b < BankCount; b++) begin : gen_operand
+    assign operand[b] = {u_array.gen_bank[b].u_bank.key_q, u_array.gen_bank[b].u_bank.cover_q,
+                         u_array.gen_bank[b].u_bank.epoch_q};
+  end
+
   // Reference state
   rule_t                   rules[RuleCount];
   logic [ActionWidth-1:0]  actions[RuleCount];
@@ -202,6 +212,14 @@ module cay_match_tb
   int                      slots_sent;
   int                      reads_seen;
   int                      flips_done;
+  int                      operand_loads;
+  int                      operand_holds;
+  int                      operand_idle;
+
+  // Operands as the last edge left them, and the item the banks saw there
+  operand_t                operand_last[BankCount];
+  item_t                   operand_item;
+  bit                      operand_armed;
 
   // Report an error and stop after too many
   function automatic void fail(string message);
@@ -405,12 +423,55 @@ module cay_match_tb
     return it;
   endfunction
 
+  // Operand image of a key, from the item and the label cover rule
+  function automatic operand_t operand_image(item_t it);
+    cay_search_key_t search;
+    cay_label_pair_t covered;
+    search.labels.src = it.src.label;
+    search.labels.dst = it.dst.label;
+    search.fields     = it.fields;
+    for (int b = 0; b < LabelWidth; b++) begin
+      covered.src[b] = label_bit_covered(int'(it.src.len), b);
+      covered.dst[b] = label_bit_covered(int'(it.dst.len), b);
+    end
+    return {search, covered, it.epoch};
+  endfunction
+
+  // Banks that the key's mask enables load its operands, and every other bank
+  // holds its operands unchanged. Reset cycles are only sampled, because the
+  // side inputs stay as they were.
+  function automatic void check_operands();
+    for (int b = 0; b < BankCount; b++) begin
+      if (operand_armed && rst_ni) begin
+        if (operand_item.kind == ItemKey && operand_item.bank_mask[b]) begin
+          operand_loads++;
+          if (operand[b] != operand_image(operand_item)) begin
+            fail($sformatf("bank %0d operands did not load the key with tag %h", b,
+                           operand_item.tag));
+          end
+        end else begin
+          if (operand_item.kind == ItemKey) operand_holds++;
+          else operand_idle++;
+          if (operand[b] != operand_last[b] && operand_item.kind == ItemKey) begin
+            fail($sformatf("bank %0d operands changed for a key whose mask leaves it off", b));
+          end else if (operand[b] != operand_last[b]) begin
+            fail($sformatf("bank %0d operands changed without a key", b));
+          end
+        end
+      end
+      operand_last[b] = operand[b];
+    end
+    operand_armed = 1'b1;
+  endfunction
+
   // Check the outputs of the cycle just started
   function automatic void check_cycle();
     int                  appear;
     item_t               it;
     logic                any_read;
     logic [ReadBits-1:0] data;
+
+    check_operands();
 
     // Everything quiet in reset
     if (!rst_ni) begin
@@ -567,6 +628,7 @@ module cay_match_tb
       src_label.len = LabelLenWidth'($urandom_range(LabelWidth));
       dst_label.len = LabelLenWidth'($urandom_range(LabelWidth));
     end
+    operand_item    = it;
 
     // Retire and sink
     retire = plan_retire;
@@ -1210,6 +1272,10 @@ module cay_match_tb
     rst_ni       = 1'b1;
     recent_next  = 0;
     recent_hit   = '{default: 0};
+    operand_loads = 0;
+    operand_holds = 0;
+    operand_idle  = 0;
+    operand_armed = 1'b0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     $display("match testbench, counters %0d", CountersEn);
 
@@ -1278,7 +1344,10 @@ module cay_match_tb
 
     $display("[%0d] done: keys %0d results %0d hits %0d slots %0d reads %0d flips %0d", cycle,
              keys_sent, results_seen, hits_seen, slots_sent, reads_seen, flips_done);
+    $display("[%0d] bank operands: %0d loads, %0d suppressed by the key's mask, %0d bubbles held",
+             cycle, operand_loads, operand_holds, operand_idle);
     if (results_seen == 0 || hits_seen == 0) fail("no traffic reached the sink");
+    if (operand_loads == 0 || operand_holds == 0) fail("no key both loaded and skipped a bank");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
