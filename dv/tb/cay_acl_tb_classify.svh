@@ -81,11 +81,18 @@
                    sb_latency_max, sb_latency_checked, Latency));
   endtask
 
-  // Eight classes by VRF, each in its own two banks
+  // Eight classes by VRF, each in its own two banks. The model takes the class
+  // table from here, while the host derives the one it writes from the rules.
   function automatic cay_rule_set class_set(int unsigned per_class, ref cay_prefix_t src_pool[$],
                                             ref cay_prefix_t dst_pool[$]);
     cay_rule_set set = empty_set(random_action());
+    set.classes_on = 1'b1;
+    set.default_mask = '0;
     for (int unsigned c = 0; c < 8; c++) begin
+      set.classes[c].valid = 1'b1;
+      set.classes[c].vrf_care = '1;
+      set.classes[c].vrf_value = 10'(c + 1);
+      set.classes[c].bank_mask = BankCount'(2'b11) << (2 * c);
       for (int unsigned n = 0; n < per_class; n++) begin
         int unsigned index = c * 2 * BankEntries + n * (2 * BankEntries / per_class);
         cay_raw_rule r = random_rule(src_pool, dst_pool);
@@ -107,6 +114,8 @@
     string reason;
     logic [31:0] lookups;
     logic [31:0] banks;
+    longint unsigned keys;
+    longint unsigned model_banks;
     real per_lookup;
 
     wait_ready();
@@ -125,6 +134,8 @@
 
     reg_read(RegLookups, lookups);
     reg_read(RegBanks, banks);
+    keys = keys_accepted;
+    model_banks = sb_model_banks;
     source_from(set);
     source_random_percent = 5;
     source_on = 1'b1;
@@ -140,9 +151,15 @@
       lookups = lookups_end - lookups;
       banks = banks_end - banks;
     end
+    keys = keys_accepted - keys;
+    model_banks = sb_model_banks - model_banks;
     per_lookup = (lookups == 0) ? 0.0 : real'(banks) / real'(lookups);
     note($sformatf("banks: %0d lookups, %0d banks compared, %.3f banks per lookup (target 3.0)",
                    lookups, banks, per_lookup));
+    note($sformatf("banks: %0d keys accepted, %0d banks enabled by the model's class table",
+                   keys, model_banks));
+    check(banks == 32'(model_banks),
+          $sformatf("BANKS moved by %0d, the model's class table gives %0d", banks, model_banks));
     check(lookups == 32'(sb_results), $sformatf("LOOKUPS moved by %0d for %0d keys", lookups,
                                                 sb_results));
     check(lookups > 0 && per_lookup <= 3.0, "more than 3.0 banks compared per lookup");

@@ -59,6 +59,7 @@
   longint unsigned sb_last_handshake = 0;
   longint unsigned sb_epoch_results[2];
   longint unsigned sb_order = 0;
+  longint unsigned sb_model_banks = 0;
   longint unsigned rule_hits[RuleCount];
   bit sb_quiet_mismatch = 1'b0;
 
@@ -143,6 +144,10 @@
     entry.sets[0] = sb_set[0];
     entry.sets[1] = sb_set[1];
     sb_queue.push_back(entry);
+
+    // Add the banks that the model's class table enables, in banks present
+    sb_model_banks += $countones(sb_set[sb_epoch].bank_mask(accepted)
+                                 & BankCount'((64'(1) << Banks) - 1));
   endfunction
 
   function automatic string result_text(cay_result_t r);
