@@ -31,11 +31,21 @@ BUILD_ARGS_macros := -F $(RTL_LIST) +define+CAY_USE_MACROS $(MACRO_MODELS)
 LINT_BUILDS := default min small macros
 ELAB_BUILDS := default min small
 
-.PHONY: help lint elab test coverage model formal mutants synth synth-unit pnr gate gate-reset gate-test \
+# Builds that leave out one option. They stay out of make lint and make elab,
+# because each costs about two minutes of CPU time there, and can be checked
+# by name (for example: make lint-no_counters elab-no_counters).
+BUILD_ARGS_no_src_trie := -F $(RTL_LIST) -GSrcTrieEn=0
+BUILD_ARGS_no_port_range := -F $(RTL_LIST) -GPortRangeEn=0
+BUILD_ARGS_no_counters := -F $(RTL_LIST) -GCountersEn=0
+
+REGS_HEADER := sw/include/cay_acl_regs.h
+REGS_CHECK := dv/tests/cases/cay_acl_regs_check.c
+
+.PHONY: help lint lint-header elab test coverage model formal mutants synth synth-unit pnr gate gate-reset gate-test \
 	gate-functional clean
 
 help:
-	@echo "make lint    Verilator -Wall and slang on every build of $(TOP)"
+	@echo "make lint    Verilator -Wall and slang on every build of $(TOP), and the register header"
 	@echo "make elab    Yosys elaboration with latch, loop and driver checks"
 	@echo "make test    simulation tests of dv/tests/list.txt, TEST_ARGS passed to dv/run_tests.py"
 	@echo "make coverage line, branch and cover point coverage of the top-level tests"
@@ -48,8 +58,28 @@ help:
 	@echo "make pnr-<module>  the layout of one unit"
 	@echo "make gate    gate-level reset check (Icarus) and top-level test (Verilator) of the small build"
 
-lint: $(addprefix lint-,$(LINT_BUILDS))
+lint: $(addprefix lint-,$(LINT_BUILDS)) lint-header
 	@echo "lint passed"
+
+# Compile the register header, then compare its offsets with the register map
+# of the interface specification and its table codes and opcodes with the package
+lint-header:
+	@mkdir -p $(BUILD)/lint
+	@echo "== lint register header"
+	gcc -std=c99 -Wall -Wextra -Werror -pedantic -fsyntax-only -I $(dir $(REGS_HEADER)) $(REGS_CHECK)
+	sed -nE 's/^#define CAY_ACL_([A-Z_]+)_(OFFSET|BASE) +(0x[0-9A-F]+)u$$/\3 \1/p' $(REGS_HEADER) \
+	  > $(BUILD)/lint/header_offsets.txt
+	sed -nE '/^   \* - 0x/{s/.*- (0x[0-9A-F]+).*/\1/;N;s/\n +- ([A-Z_]+).*/ \1/p}' doc/interface.rst \
+	  > $(BUILD)/lint/map_offsets.txt
+	sed -nE 's/^#define CAY_ACL_((TABLE|OP)_[A-Z_]+) +([0-9]+)u$$/\1 \3/p' $(REGS_HEADER) \
+	  | sed -E 's/([A-Z])([A-Z]*)_?/\1\L\2\E/g' | sort > $(BUILD)/lint/header_codes.txt
+	sed -nE 's/^ +((Table|Op)[A-Za-z]+) += [0-9]+.d([0-9]+),?$$/\1 \3/p' rtl/cay_acl_pkg.sv \
+	  | sort > $(BUILD)/lint/package_codes.txt
+	test -s $(BUILD)/lint/header_offsets.txt && test -s $(BUILD)/lint/header_codes.txt
+	diff $(BUILD)/lint/header_offsets.txt $(BUILD)/lint/map_offsets.txt
+	diff $(BUILD)/lint/header_codes.txt $(BUILD)/lint/package_codes.txt
+	@echo "register header: $$(wc -l < $(BUILD)/lint/header_offsets.txt) offsets and" \
+	  "$$(wc -l < $(BUILD)/lint/header_codes.txt) codes agree"
 
 lint-%:
 	@echo "== lint $*"
