@@ -142,12 +142,14 @@ gate-level netlist of that build must pass.
    * - ``trie_unit``, ``trie_unit_macros``
      - Random prefix sets with /0, /128, every length mod 8, leaves, skip
        nodes and stage jumps, both epochs, epoch faults, empty roots, keys
-       next to a slot that rewrites their path, read-back
+       next to a slot that rewrites their path, read-back, every stage SRAM
+       enable against the stages that the model's walk reaches
    * - ``match_unit``
      - Label qualification, priority in and across banks, disabled banks,
        both epochs and retire, actions and default actions, counters with
        interleaved flows and READ-clear at every offset, 44-cycle timing,
-       counter clearing after reset
+       counter clearing after reset, bank operands loaded only for banks in
+       the key's mask and held otherwise
    * - ``engine_unit``
      - Slot timing and hold, staging during a held slot, FLIP behind slots in
        flight, drain under a long sink stall, retire, halt and discard, every
@@ -174,7 +176,8 @@ gate-level netlist of that build must pass.
      - Keys per cycle with no updates and with one write every 64 cycles,
        latency
    * - ``acl_banks``
-     - Banks compared per lookup on the 8-class rule mix
+     - Banks compared per lookup on the 8-class rule mix, BANKS against the
+       banks that the model's class table enables for the accepted keys
    * - ``acl_flip_traffic``, ``acl_flip_stall``, ``acl_flip_behind_write``
      - Epoch boundary under full traffic, FLIP under a long sink stall with
        retire writes overflowing the FIFO and recovery, FLIP right behind a
