@@ -149,20 +149,14 @@ Targets and checks
        SRAM macros. Stage 0, the root, is held in flops with one copy per
        epoch, and only stages 1 to 15 are SRAM. The root is a single word
        that every key reads.
-   * - SRAM enable of a trie stage
-     - Not shown. No test or report observes the chip enables of the stage
-       macros, so the rule that a stage's SRAM is enabled only while the walk
-       continues has no evidence beyond the user guide.
-   * - Operand isolation in disabled banks
-     - Not shown. ``match_unit`` and ``acl_spec_classes`` check only that a
-       bank left off by the class mask reports no match, not that its
-       operands are held.
    * - Builds with one option left out
-     - Not built. ``make lint``, ``make elab`` and ``make test`` build the
+     - Not simulated. ``make lint``, ``make elab`` and ``make test`` build the
        default build with all three options on and the smallest builds with
-       all three off. No make target builds ``SrcTrieEn``, ``PortRangeEn`` or
-       ``CountersEn`` off alone, so such a build has not been linted,
-       elaborated or simulated on this tree.
+       all three off. The builds that leave out ``SrcTrieEn``,
+       ``PortRangeEn`` or ``CountersEn`` alone have their own targets
+       (``make lint-no_counters elab-no_counters`` and the like), outside
+       CI because each costs two to three minutes of CPU time. Each passed
+       once on the current RTL. No test runs them.
    * - Smallest build and the full suite
      - The smallest build runs 42 of the 45 default top-level tests. Only one
        of the four capacity shapes (``acl_capacity_min``, one host per /64)
@@ -173,10 +167,6 @@ Targets and checks
        ``acl_slot_adjacent`` rewrites actions, result entries and rules under
        keys, but no top-level test rewrites a trie word or a root that keys
        are reading.
-   * - Register header
-     - ``sw/include/cay_acl_regs.h`` is compiled by no make target, and
-       nothing compares it with the register map of the interface
-       specification.
    * - Rule value and care flops on the retire copy
      - Missed in part. The requirements clock the stored value and mask flops
        only on writes. An entry has one clock gate, opened for its own writes

@@ -277,9 +277,11 @@ Build options
 -------------
 
 ``SrcTrieEn``, ``PortRangeEn`` and ``CountersEn`` remove the source trie, the
-range encoder and the counters. The make targets build only the default build
-and the smallest build, which removes all three, so a build that removes one of
-them alone has not been checked. The smallest build runs the top-level suite
+range encoder and the counters. The tests run the default build and the
+smallest build, which removes all three. A build that removes one of them alone
+is linted and elaborated by ``make lint-no_src_trie``, ``lint-no_port_range``
+and ``lint-no_counters`` and the matching ``elab-`` targets, but not
+simulated. The smallest build runs the top-level suite
 except three of the four capacity shapes. Without the source trie, the host
 must reject rules with a source prefix other than ``::/0``. Without ranges it
 must express every port condition as one ternary pattern on the port bits. The

@@ -602,9 +602,11 @@ missing.
      - Met with a deviation. Stage 0 is the root, held in flops, and stages
        1 to 15 are SRAM macros (Known issues, Trie stages)
    * - A stage's SRAM enabled only while the walk continues
-     - None. The user guide states it (*Trie walk*), and no test or report
-       observes the enables
-     - Not shown (Known issues, SRAM enable of a trie stage)
+     - ``make test``, ``trie_unit`` and its variants compare the chip enable
+       of every stage macro in every cycle with the stages that the
+       testbench's own walk of each key reaches
+     - Met. No enable without a walk or slot in either trie (a copy with the
+       enable tied high failed)
    * - Port range encoder with 8 programmable ranges per port field
      - ``make test``, ``acl_corners``, ``frontend_unit`` and
        ``acl_spec_reset_values``
@@ -616,9 +618,10 @@ missing.
        and care flops (Known issues, Rule value and care flops on the retire
        copy). No test observes the gating
    * - Operands isolated in the banks that the class mask leaves off
-     - ``make test``. ``match_unit`` and ``acl_spec_classes`` check only that
-       a disabled bank reports no match
-     - Not shown (Known issues, Operand isolation in disabled banks)
+     - ``make test``, ``match_unit`` and ``match_unit_min`` check after every
+       clock edge that a bank's operand registers load only for a key whose
+       mask enables the bank and hold otherwise
+     - Met (a copy with the operand load forced failed)
    * - Bank stages of at most 1.1 ns of logic
      - ``make synth``, *Timing*, named paths and bank stages
      - Met before placement for the logic. The compare stage holds 618 ps
@@ -647,9 +650,12 @@ missing.
        ``cay_window``
      - Met
    * - Source trie, range encoder and counters each left out alone
-     - None. ``make lint``, ``make elab`` and ``make test`` build only the
-       default build and the builds that leave out all three
-     - Not shown (Known issues, Builds with one option left out)
+     - ``make lint-no_src_trie``, ``lint-no_port_range``, ``lint-no_counters``
+       and the matching ``elab-`` targets, outside ``make lint`` and ``make
+       elab``
+     - Partly met. Each single-option build passed lint and elaboration
+       once on the current RTL. None is simulated (Known issues, Builds with
+       one option left out)
    * - The smallest build runs the full suite
      - ``make test``, the ``_min`` tests
      - Partly met. 42 of the 45 default top-level tests run in it. Three of
@@ -740,9 +746,10 @@ missing.
        their tests*
      - Met. Four rules are not checked at the ports, as listed there
    * - Register header where software sees the block
-     - ``sw/include/cay_acl_regs.h``
-     - Present. No make target compiles it or compares it with the register
-       map (Known issues, Register header)
+     - ``sw/include/cay_acl_regs.h``, ``make lint`` (``lint-header``)
+     - Met. The header compiles with ``-Wall -Wextra -Werror -pedantic``,
+       its offsets agree with the register map and its table codes and
+       opcodes with the package
    * - Verilator ``-Wall`` and slang on each build, every waiver with a
        reason
      - ``make lint``
