@@ -68,9 +68,9 @@ module cay_gate_reset_tb;
     if ($isunknown(control)) begin
       errors++;
       if (errors <= 20) begin
-        $display("ERROR: %s cycle %0d: key_ready %b result_valid %b awready %b wready %b bvalid %b arready %b rvalid %b irq %b",
-                 when, cycle, key_ready, result_valid, awready, wready, bvalid, arready, rvalid,
-                 irq);
+        $display(
+            "ERROR: %s cycle %0d: key_ready %b result_valid %b awready %b wready %b bvalid %b arready %b rvalid %b irq %b",
+            when, cycle, key_ready, result_valid, awready, wready, bvalid, arready, rvalid, irq);
       end
     end
   endtask

@@ -173,8 +173,13 @@ module cay_acl_tb
   // Select and run the test
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic_classify";
-    note($sformatf("test %s, build SrcTrieEn=%0d PortRangeEn=%0d CountersEn=%0d", test_name,
-                   SrcTrieEn, PortRangeEn, CountersEn));
+    note($sformatf(
+         "test %s, build SrcTrieEn=%0d PortRangeEn=%0d CountersEn=%0d",
+         test_name,
+         SrcTrieEn,
+         PortRangeEn,
+         CountersEn
+         ));
     tb_init();
     apply_reset();
     run_named_test(test_name);

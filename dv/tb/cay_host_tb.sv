@@ -75,13 +75,13 @@ module cay_host_tb;
     int n = enc.pfx.size();
     foreach (enc.pfx[i]) begin
       int p = enc.parent[i];
-      check(enc.label_len[i] >= 1, $sformatf("%s: %s has an empty label", what,
-                                             prefix_string(enc.pfx[i])));
+      check(enc.label_len[i] >= 1, $sformatf(
+            "%s: %s has an empty label", what, prefix_string(enc.pfx[i])));
       if (p >= 0) begin
         logic [19:0] span = enc.label_len[p] == 0 ? '0 : ~20'd0 << (20 - enc.label_len[p]);
         check(enc.label_len[i] > enc.label_len[p] && (enc.label[i] & span) == enc.label[p],
-              $sformatf("%s: label of %s does not extend its parent's", what,
-                        prefix_string(enc.pfx[i])));
+              $sformatf(
+              "%s: label of %s does not extend its parent's", what, prefix_string(enc.pfx[i])));
       end
     end
     if (n > 400) return;
@@ -93,11 +93,27 @@ module cay_host_tb;
         span = enc.label_len[i] == 0 ? '0 : ~20'd0 << (20 - enc.label_len[i]);
         ancestor = enc.pfx[i].len < enc.pfx[j].len && prefix_covers(enc.pfx[i], enc.pfx[j].addr);
         if (enc.label_len[i] < enc.label_len[j] && (enc.label[j] & span) == enc.label[i])
-          check(ancestor, $sformatf("%s: label of %s extends the label of %s, which does not contain it",
-                                    what, prefix_string(enc.pfx[j]), prefix_string(enc.pfx[i])));
+          check(ancestor, $sformatf(
+                "%s: label of %s extends the label of %s, which does not contain it",
+                what,
+                prefix_string(
+                    enc.pfx[j]
+                ),
+                prefix_string(
+                    enc.pfx[i]
+                )
+                ));
         else if (ancestor)
-          check(0, $sformatf("%s: %s contains %s but its label is not a prefix", what,
-                             prefix_string(enc.pfx[i]), prefix_string(enc.pfx[j])));
+          check(0, $sformatf(
+                "%s: %s contains %s but its label is not a prefix",
+                what,
+                prefix_string(
+                    enc.pfx[i]
+                ),
+                prefix_string(
+                    enc.pfx[j]
+                )
+                ));
       end
     end
   endfunction
@@ -116,7 +132,9 @@ module cay_host_tb;
     fd = $fopen({cases_dir, "/encoder_example.txt"}, "r");
     check(fd != 0, "encoder_example.txt not found");
     if (fd == 0) return;
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
       if ($sscanf(line, "expect %d %d %d", expect_len[0], expect_len[1], expect_len[2]) == 3)
         continue;
@@ -133,9 +151,10 @@ module cay_host_tb;
       string reason;
       bit ok = enc.encode(set, s, reason);
       check(ok, $sformatf("scheme %0d rejected the example: %s", s, reason));
-      $display("   scheme %0d: maximum label length %0d (expected %0d)", s, enc.max_len, expect_len[s]);
-      check(enc.max_len == expect_len[s], $sformatf("scheme %0d maximum length %0d, expected %0d",
-                                                    s, enc.max_len, expect_len[s]));
+      $display("   scheme %0d: maximum label length %0d (expected %0d)", s, enc.max_len,
+               expect_len[s]);
+      check(enc.max_len == expect_len[s], $sformatf(
+            "scheme %0d maximum length %0d, expected %0d", s, enc.max_len, expect_len[s]));
       foreach (set[i]) begin
         cay_label_t l = enc.lookup(set[i]);
         $display("     %-4s %-8s %s", names[i], prefix_string(set[i]).substr(0, 0) == "" ? "" : "",
@@ -155,19 +174,21 @@ module cay_host_tb;
     $display("-- encoder: label budget and empty labels");
     for (int n = 20; n <= 21; n++) begin
       chain.delete();
-      for (int i = 0; i < n; i++) chain.push_back(make_prefix(base | (random_addr() >> 32), 33 + i));
+      for (int i = 0; i < n; i++)
+      chain.push_back(make_prefix(base | (random_addr() >> 32), 33 + i));
 
       // Nest each in the one before
       for (int i = 1; i < n; i++) begin
-        chain[i].addr = (chain[i-1].addr | (chain[i].addr & ~prefix_mask(chain[i-1].len)))
-            & prefix_mask(chain[i].len);
+        chain[i].addr = (chain[i-1].addr | (chain[i].addr & ~prefix_mask(chain[i-1].len))) &
+            prefix_mask(chain[i].len);
       end
       for (int s = 0; s < 3; s++) begin
         cay_label_encoder enc = new();
         bit ok = enc.encode(chain, s, reason);
         if (n == 20) begin
-          check(ok && enc.max_len == 20, $sformatf("20 nested prefixes, scheme %0d: ok %0d length %0d (%s)",
-                                                  s, ok, enc.max_len, reason));
+          check(ok && enc.max_len == 20, $sformatf(
+                "20 nested prefixes, scheme %0d: ok %0d length %0d (%s)", s, ok, enc.max_len, reason
+                ));
         end else begin
           check(!ok, $sformatf("21 nested prefixes accepted by scheme %0d", s));
           $display("   21 nested, scheme %0d rejected: %s", s, reason);
@@ -191,10 +212,13 @@ module cay_host_tb;
       cay_label_t child_label;
       void'(enc.encode(one, s, reason));
       parent_label = enc.lookup(one[0]);
-      child_label = enc.lookup(one[1]);
-      check(child_label.len > parent_label.len,
-            $sformatf("only child, scheme %0d: length %0d not over its parent's %0d", s,
-                      child_label.len, parent_label.len));
+      child_label  = enc.lookup(one[1]);
+      check(child_label.len > parent_label.len, $sformatf(
+            "only child, scheme %0d: length %0d not over its parent's %0d",
+            s,
+            child_label.len,
+            parent_label.len
+            ));
       check_label_tree(enc, $sformatf("only child scheme %0d", s));
     end
   endtask
@@ -207,7 +231,9 @@ module cay_host_tb;
     int unsigned nesting[$];
     set.delete();
     for (int i = 0; i < 6; i++) begin
-      cay_prefix_t p = make_prefix(random_addr(), (min_len > 8 ? min_len : 8) + $urandom_range(0, 40));
+      cay_prefix_t p = make_prefix(
+          random_addr(), (min_len > 8 ? min_len : 8) + $urandom_range(0, 40)
+      );
       if (!seen.exists(prefix_key(p))) begin
         seen[prefix_key(p)] = 1'b1;
         set.push_back(p);
@@ -220,13 +246,16 @@ module cay_host_tb;
       int unsigned len;
       cay_prefix_t p;
       bit nested;
-      case ($urandom_range(0, 9))
+      case ($urandom_range(
+          0, 9
+      ))
         0: len = $urandom_range(min_len, 128);
         1, 2: len = 8 * $urandom_range((min_len + 7) / 8, 16);
         default: len = parent.len + $urandom_range(1, 24);
       endcase
       if (len > 128) len = 128;
-      nested = !($urandom_range(0, 9) == 0 || len <= parent.len || nesting[parent_index] >= max_nesting);
+      nested =
+          !($urandom_range(0, 9) == 0 || len <= parent.len || nesting[parent_index] >= max_nesting);
       if (!nested) p = make_prefix(random_addr(), len);
       else p = make_prefix(parent.addr | (random_addr() & ~prefix_mask(parent.len)), len);
       if (seen.exists(prefix_key(p))) continue;
@@ -282,16 +311,14 @@ module cay_host_tb;
 
   // Check walks against plain match
   function automatic int unsigned check_walks(cay_image_model model, int dir, bit e,
-                                              cay_prefix_t set[$], bit zero,
-                                              cay_label_encoder enc, int unsigned per_prefix,
-                                              string what);
+                                              cay_prefix_t set[$], bit zero, cay_label_encoder enc,
+                                              int unsigned per_prefix, string what);
     return check_probes(model, dir, e, set, set, zero, enc, per_prefix, what);
   endfunction
 
-  function automatic int unsigned check_probes(cay_image_model model, int dir, bit e,
-                                               cay_prefix_t set[$], cay_prefix_t probes[$],
-                                               bit zero, cay_label_encoder enc,
-                                               int unsigned per_prefix, string what);
+  function automatic int unsigned check_probes(
+      cay_image_model model, int dir, bit e, cay_prefix_t set[$], cay_prefix_t probes[$], bit zero,
+      cay_label_encoder enc, int unsigned per_prefix, string what);
     lpm_table matcher = new(set, zero);
     int unsigned bad = 0;
     foreach (probes[i]) begin
@@ -306,9 +333,24 @@ module cay_host_tb;
         if (got != want || model.walk_fault) begin
           bad++;
           if (bad <= 5)
-            $display("MISMATCH: %s dir %0d addr %032h: walk %s/%0d%s, match %s gives %s/%0d", what,
-                     dir, a, label_string(got), got.len, model.walk_fault ? {" fault ", model.walk_note} : "",
-                     prefix_string(best), label_string(want), want.len);
+            $display(
+                "MISMATCH: %s dir %0d addr %032h: walk %s/%0d%s, match %s gives %s/%0d",
+                what,
+                dir,
+                a,
+                label_string(
+                    got
+                ),
+                got.len,
+                model.walk_fault ? {" fault ", model.walk_note} : "",
+                prefix_string(
+                    best
+                ),
+                label_string(
+                    want
+                ),
+                want.len
+            );
         end
       end
     end
@@ -335,16 +377,21 @@ module cay_host_tb;
     t1 = wall_seconds();
     check(ok, $sformatf("%s rejected: %s", what, reason));
     if (!ok) return;
-    $display("   %s: %0d prefixes, labels up to %0d bits, %0d node words, %0d leaf words, %0d leaf records, staged in %0.2f s",
-             what, set.size(), host.next_encoder[1].max_len, host.next_image[1].node_words,
-             host.next_image[1].leaf_words, host.next_image[1].leaf_records, t1 - t0);
+    $display(
+        "   %s: %0d prefixes, labels up to %0d bits, %0d node words, %0d leaf words, %0d leaf records, staged in %0.2f s",
+        what, set.size(), host.next_encoder[1].max_len, host.next_image[1].node_words,
+        host.next_image[1].leaf_words, host.next_image[1].leaf_records, t1 - t0);
     if (print_stages) $display("   %s: words per stage 1-15:%s", what, host.stage_usage(1, 1));
 
     host.emit_before_flip(q);
     model.apply_all(q);
-    void'(check_walks(model, 1, 1, set, zero, host.next_encoder[1], per_prefix, {what, " before flip"}));
+    void'(check_walks(
+        model, 1, 1, set, zero, host.next_encoder[1], per_prefix, {what, " before flip"}
+    ));
     flip_and_retire(host, model);
-    void'(check_walks(model, 1, 1, set, zero, host.cur_encoder[1], per_prefix, {what, " after flip"}));
+    void'(check_walks(
+        model, 1, 1, set, zero, host.cur_encoder[1], per_prefix, {what, " after flip"}
+    ));
     void'(check_walks(model, 1, 0, set, zero, host.cur_encoder[1], 1, {what, " retired epoch"}));
     check_model(model, {what, ": "});
   endtask
@@ -355,8 +402,8 @@ module cay_host_tb;
       cay_prefix_t set[$];
       bit ok;
       random_prefixes(20 + 40 * round, set);
-      load_and_walk($sformatf("random set %0d", round), set, round % 3 == 0, SchemeAdaptive, 8,
-                    0, ok);
+      load_and_walk($sformatf("random set %0d", round), set, round % 3 == 0, SchemeAdaptive, 8, 0,
+                    ok);
     end
   endtask
 
@@ -391,8 +438,8 @@ module cay_host_tb;
 
   // Fail on errors the image model found while applying writes
   function automatic void check_model(cay_image_model model, string what = "");
-    check(model.errors == 0, $sformatf("%s%0d image model errors, last: %s", what, model.errors,
-                                       model.last_error));
+    check(model.errors == 0, $sformatf(
+          "%s%0d image model errors, last: %s", what, model.errors, model.last_error));
   endfunction
 
   // Single-prefix deletes and adds near capacity
@@ -470,25 +517,58 @@ module cay_host_tb;
         cay_axi_write_t q[$];
         cay_prefix_t sample[$];
         sample.push_back(changed);
-        for (int k = 0; k < 40; k++) sample.push_back(live[$urandom_range(0, live.size() - 1)]);
+        for (int k = 0; k < 40; k++) sample.push_back(live[$urandom_range(0, live.size()-1)]);
         host.emit_before_flip(q);
         model.apply_all(q);
-        void'(check_probes(model, 1, host.current_epoch, earlier, sample, 1'b0, host.cur_encoder[1],
-                           2, $sformatf("change %0d, current epoch", n)));
-        void'(check_probes(model, 1, !host.current_epoch, live, sample, 1'b0, host.next_encoder[1],
-                           2, $sformatf("change %0d, next epoch", n)));
+        void'(check_probes(
+            model,
+            1,
+            host.current_epoch,
+            earlier,
+            sample,
+            1'b0,
+            host.cur_encoder[1],
+            2,
+            $sformatf(
+                "change %0d, current epoch", n)
+        ));
+        void'(check_probes(
+            model,
+            1,
+            !host.current_epoch,
+            live,
+            sample,
+            1'b0,
+            host.next_encoder[1],
+            2,
+            $sformatf(
+                "change %0d, next epoch", n)
+        ));
         flip_and_retire(host, model);
-        void'(check_probes(model, 1, host.current_epoch, live, sample, 1'b0, host.cur_encoder[1], 2,
-                           $sformatf("change %0d, after retire", n)));
+        void'(check_probes(
+            model,
+            1,
+            host.current_epoch,
+            live,
+            sample,
+            1'b0,
+            host.cur_encoder[1],
+            2,
+            $sformatf(
+                "change %0d, after retire", n)
+        ));
       end
     end
 
     // Check every prefix at the end
-    void'(check_walks(model, 1, host.current_epoch, live, 1'b0, host.cur_encoder[1], 1, "after the changes"));
+    void'(check_walks(
+        model, 1, host.current_epoch, live, 1'b0, host.cur_encoder[1], 1, "after the changes"
+    ));
     check_model(model);
-    $display("   %0d committed, %0d rejected, %0d prefixes at the end, %0.1f trie words and %0.1f labels written per change, %0.2f s per change",
-             committed, rejected, live.size(), real'(words) / (committed + 1e-9),
-             real'(labels) / (committed + 1e-9), (wall_seconds() - t0) / changes);
+    $display(
+        "   %0d committed, %0d rejected, %0d prefixes at the end, %0.1f trie words and %0.1f labels written per change, %0.2f s per change",
+        committed, rejected, live.size(), real'(words) / (committed + 1e-9),
+        real'(labels) / (committed + 1e-9), (wall_seconds() - t0) / changes);
     foreach (why[r]) $display("   rejected %0d times: %s", why[r], r);
     $display("   free words per stage 1-15:%s", host.stage_free(1, 0));
   endtask
@@ -498,7 +578,8 @@ module cay_host_tb;
     logic [1055:0] img = '0;
     cmd = '0;
     foreach (q[i]) begin
-      if (q[i].addr >= 12'h100 && q[i].addr < 12'h184) img[32*((q[i].addr-12'h100)/4)+:32] = q[i].data;
+      if (q[i].addr >= 12'h100 && q[i].addr < 12'h184)
+        img[32*((q[i].addr-12'h100)/4)+:32] = q[i].data;
       else if (q[i].addr == 12'h01c) cmd = q[i].data;
     end
     return img;
@@ -551,13 +632,18 @@ module cay_host_tb;
             check(img[9:0] == 10'h155 && img[89:80] == 10'h3ff, "RULE VRF value 9:0, care 89:80");
             check(img[15:10] == 6'h2e && img[95:90] == 6'h3f, "RULE DSCP value 15:10, care 95:90");
             check(img[23:16] == 8'h12 && img[103:96] == 8'h12, "RULE TCP flags 23:16, care 103:96");
-            check(img[31:24] == 8'd6 && img[111:104] == 8'hff, "RULE next header 31:24, care 111:104");
-            check(img[79:64] == 16'd80 && img[159:144] == 16'hffff, "RULE source port 79:64, care 159:144");
+            check(img[31:24] == 8'd6 && img[111:104] == 8'hff,
+                  "RULE next header 31:24, care 111:104");
+            check(img[79:64] == 16'd80 && img[159:144] == 16'hffff,
+                  "RULE source port 79:64, care 159:144");
             check(img[63:48] == 16'd0 && img[143:128] == 16'h0000, "RULE destination port uncared");
-            check(img[39:32] == 8'h01 && img[119:112] == 8'h01, "RULE destination range slot 0 at bit 32, care 112");
+            check(img[39:32] == 8'h01 && img[119:112] == 8'h01,
+                  "RULE destination range slot 0 at bit 32, care 112");
             check(img[47:40] == 8'h00 && img[127:120] == 8'h00, "RULE source range vector uncared");
-            check(img[239:220] == 20'h80000 && img[199:180] == 20'h00000, "RULE source label care 239:220, value 199:180");
-            check(img[219:200] == 20'h80000 && img[179:160] == 20'h00000, "RULE destination label care 219:200, value 179:160");
+            check(img[239:220] == 20'h80000 && img[199:180] == 20'h00000,
+                  "RULE source label care 239:220, value 199:180");
+            check(img[219:200] == 20'h80000 && img[179:160] == 20'h00000,
+                  "RULE destination label care 219:200, value 179:160");
             check(img[1055:241] == '0, "RULE image has bits above 240");
           end
           if (cmd[2:0] == 3'd1 && cmd[8:4] == 5'd3) begin
@@ -565,16 +651,20 @@ module cay_host_tb;
                   "DST_RANGE 0 lo 15:0, hi 31:16");
           end
           if (cmd[2:0] == 3'd1 && cmd[8:4] == 5'd0 && cmd[31:16] == 16'd0) begin
-            check(img[52] == 1'b1 && img[51:36] == 16'h0004 && img[35:28] == 8'hff && img[27:20] == 8'd6 &&
+            check(
+                img[52] == 1'b1 && img[51:36] == 16'h0004 && img[35:28] == 8'hff && img[27:20] == 8'd6 &&
                   img[19:10] == 10'h3ff && img[9:0] == 10'h155,
-                  $sformatf("CLASS 0 image %014h", img[52:0]));
+                $sformatf("CLASS 0 image %014h", img[52:0]));
           end
-          if (cmd[2:0] == 3'd1 && cmd[8:4] == 5'd1) check(img[15:0] == 16'h0000, "DEFAULT_MASK empty, the class entry covers the rule");
-          if (cmd[2:0] == 3'd1 && cmd[8:4] == 5'd4) check(img[63:0] == 64'hdead_beef_0000_0001, "DEFAULT_ACTION");
-          if (cmd[2:0] == 3'd1 && cmd[8:4] == 5'd13) check(cmd[31:16] == 16'd300 && img[63:0] == r.action, "ACTION 300");
+          if (cmd[2:0] == 3'd1 && cmd[8:4] == 5'd1)
+            check(img[15:0] == 16'h0000, "DEFAULT_MASK empty, the class entry covers the rule");
+          if (cmd[2:0] == 3'd1 && cmd[8:4] == 5'd4)
+            check(img[63:0] == 64'hdead_beef_0000_0001, "DEFAULT_ACTION");
+          if (cmd[2:0] == 3'd1 && cmd[8:4] == 5'd13)
+            check(cmd[31:16] == 16'd300 && img[63:0] == r.action, "ACTION 300");
           if (cmd[2:0] == 3'd1 && cmd[8:4] == 5'd10) begin
-            check(img[51:50] == 2'b10 && img[49:45] == 5'd1 && img[44:25] == 20'h00000,
-                  $sformatf("DST_RESULT next-epoch half, image %013h", img[51:0]));
+            check(img[51:50] == 2'b10 && img[49:45] == 5'd1 && img[44:25] == 20'h00000, $sformatf(
+                  "DST_RESULT next-epoch half, image %013h", img[51:0]));
           end
           if (cmd[2:0] == 3'd1 && cmd[8:4] == 5'd6) begin
             check(img[1039] == 1'b1 && img[1038] == 1'b0, "DST_ROOT valid 1039, no /0");
@@ -582,8 +672,9 @@ module cay_host_tb;
             check(img[2**8-2+8'hfd] == 1'b1, "DST_ROOT internal bit of fd00::/8");
             check(img[877:766] == '0, "DST_ROOT result base 0");
           end
-          if (cmd[2:0] == 3'd2) check(cmd[3] == 1'b1 && cmd[8:4] == 5'd14 && cmd[31:16] == 16'd300,
-                                      "COUNTER READ with clear");
+          if (cmd[2:0] == 3'd2)
+            check(cmd[3] == 1'b1 && cmd[8:4] == 5'd14 && cmd[31:16] == 16'd300,
+                  "COUNTER READ with clear");
           one.delete();
         end
       end
@@ -601,30 +692,36 @@ module cay_host_tb;
       set.push_back(make_prefix(128'h2001_0db8_0001_0000_0000_0000_0000_0000, 48));
       set.push_back(make_prefix(128'h2001_0db8_0001_0002_0000_0000_0000_0000, 64));
       check(b.build(set, 0, none_busy, none_busy, ti), {"skip set rejected: ", b.reason});
-      check(ti.word.size() == 2, $sformatf("skip set uses %0d words, expected a node and a leaf word",
-                                           ti.word.size()));
+      check(ti.word.size() == 2, $sformatf(
+            "skip set uses %0d words, expected a node and a leaf word", ti.word.size()));
       foreach (ti.word[k]) begin
         w = ti.word_with_valid(k, 2'b01);
         if (w[1023] != 1'b0) begin
-          check(w[1023] == 1'b1 && w[142] == 1'b1 && w[143] == 1'b0 && w[141:134] == 8'd64 &&
+          check(
+              w[1023] == 1'b1 && w[142] == 1'b1 && w[143] == 1'b0 && w[141:134] == 8'd64 &&
                 w[119:0] == 120'h010db8000100020000000000000000,
-                $sformatf("leaf record 0 of 2001:db8:1:2::/64: %036h", w[143:0]));
+              $sformatf("leaf record 0 of 2001:db8:1:2::/64: %036h", w[143:0]));
           continue;
         end
         check(k / 1024 == 1, "skip node in stage 1");
         check(w[1019:1018] == 2'b01, "node valid 1019:1018");
-        check(w[1017:1014] == 4'd5 && w[1013:1010] == 4'd4, $sformatf("node depth %0d skip %0d, expected 5 and 4",
-                                                                    w[1017:1014], w[1013:1010]));
-        check(w[953:946] == 8'h00 && w[961:954] == 8'hb8 && w[969:962] == 8'h0d && w[977:970] == 8'h01,
-              "skip bytes: byte depth-1-i at 8i+953:8i+946");
+        check(w[1017:1014] == 4'd5 && w[1013:1010] == 4'd4, $sformatf(
+              "node depth %0d skip %0d, expected 5 and 4", w[1017:1014], w[1013:1010]));
+        check(
+            w[953:946] == 8'h00 && w[961:954] == 8'hb8 && w[969:962] == 8'h0d && w[977:970] == 8'h01,
+            "skip bytes: byte depth-1-i at 8i+953:8i+946");
         check(w[2**8-2+8'h01] == 1'b1, "/48 in the length-8 group of the depth-5 node");
         check(w[510+8'h01] == 1'b1, "external bit of byte 1 at 511");
         n = w;
-        check(n.chunk[0].stage > 1 && n.chunk[0].kind == ChildLeaf, "chunk 0 leaf in a later stage");
-        check(w[894:878] == n.chunk[0] && w[894:890] == {n.chunk[0].stage, 1'b1}, "chunk 0 at 894:878");
+        check(n.chunk[0].stage > 1 && n.chunk[0].kind == ChildLeaf,
+              "chunk 0 leaf in a later stage");
+        check(w[894:878] == n.chunk[0] && w[894:890] == {n.chunk[0].stage, 1'b1},
+              "chunk 0 at 894:878");
       end
-      check(ti.root.node.external[8'h20] == 1'b1 && ti.root.node.chunk[0].stage == 1 &&
-            ti.root.node.chunk[0].kind == ChildNode, "root child 0x20 is a node in stage 1");
+      check(
+          ti.root.node.external[8'h20] == 1'b1 && ti.root.node.chunk[0].stage == 1 &&
+            ti.root.node.chunk[0].kind == ChildNode,
+          "root child 0x20 is a node in stage 1");
     end
   endtask
 
@@ -647,7 +744,9 @@ module cay_host_tb;
     do begin
       i = $urandom_range(0, RuleCount - 1);
       tries++;
-    end while (!set.has(i) && tries < 200);
+    end while (!set.has(
+        i
+    ) && tries < 200);
     if (!set.has(i)) return k;
     r = set.rules[i];
     k.src_addr = r.src.addr | (k.src_addr & ~prefix_mask(r.src.len));
@@ -668,11 +767,19 @@ module cay_host_tb;
   // Random rule from a pool
   function automatic cay_raw_rule random_rule(cay_prefix_t pool[$], bit src_en, bit range_en);
     cay_raw_rule r = new();
-    bit [15:0] bounds[8][2] = '{'{0, 1023}, '{1024, 65535}, '{80, 80}, '{443, 443},
-                                '{1000, 2000}, '{0, 0}, '{65535, 65535}, '{5000, 5100}};
+    bit [15:0] bounds[8][2] = '{
+        '{0, 1023},
+        '{1024, 65535},
+        '{80, 80},
+        '{443, 443},
+        '{1000, 2000},
+        '{0, 0},
+        '{65535, 65535},
+        '{5000, 5100}
+    };
     int k;
-    if (src_en && $urandom_range(0, 2) != 0) r.src = pool[$urandom_range(0, pool.size() - 1)];
-    if ($urandom_range(0, 5) != 0) r.dst = pool[$urandom_range(0, pool.size() - 1)];
+    if (src_en && $urandom_range(0, 2) != 0) r.src = pool[$urandom_range(0, pool.size()-1)];
+    if ($urandom_range(0, 5) != 0) r.dst = pool[$urandom_range(0, pool.size()-1)];
     k = $urandom_range(0, range_en ? 9 : 6);
     if (k < 8 && (range_en || k == 0 || k == 2 || k == 3 || k == 5 || k == 6)) begin
       r.dport_lo = bounds[k][0];
@@ -685,15 +792,15 @@ module cay_host_tb;
     end
     if ($urandom_range(0, 1)) begin
       r.next_hdr_value = ($urandom_range(0, 1)) ? 8'd6 : 8'd17;
-      r.next_hdr_mask = 8'hff;
+      r.next_hdr_mask  = 8'hff;
     end
     if ($urandom_range(0, 3) == 0) begin
       r.tcp_flags_value = 8'h02;
-      r.tcp_flags_mask = 8'h12;
+      r.tcp_flags_mask  = 8'h12;
     end
     if ($urandom_range(0, 4) == 0) begin
       r.dscp_value = 6'($urandom);
-      r.dscp_mask = 6'h38;
+      r.dscp_mask  = 6'h38;
     end
     r.vrf_value = 10'($urandom_range(0, 7));
     r.vrf_mask = ($urandom_range(0, 5) == 0) ? 10'h000 : 10'h3ff;
@@ -706,7 +813,7 @@ module cay_host_tb;
                                          int unsigned count, string what, ref real bank_sum,
                                          ref int unsigned keys);
     cay_ref_model ref_model = new();
-    int unsigned bad = 0;
+    int unsigned  bad = 0;
     for (int n = 0; n < int'(count); n++) begin
       cay_key_t k = key_for(set);
       cay_result_t want = ref_model.predict(set, k, e);
@@ -719,8 +826,17 @@ module cay_host_tb;
       if (got != want || fault) begin
         bad++;
         if (bad <= 5)
-          $display("MISMATCH: %s epoch %0d key %0h: images give hit %0d rule %0d, reference hit %0d rule %0d%s",
-                   what, e, k, got.hit, got.rule, want.hit, want.rule, fault ? {" fault ", model.walk_note} : "");
+          $display(
+              "MISMATCH: %s epoch %0d key %0h: images give hit %0d rule %0d, reference hit %0d rule %0d%s",
+              what,
+              e,
+              k,
+              got.hit,
+              got.rule,
+              want.hit,
+              want.rule,
+              fault ? {" fault ", model.walk_note} : ""
+          );
       end
     end
     failures += bad;
@@ -749,7 +865,8 @@ module cay_host_tb;
       case (step)
         0: begin
           change = "initial load";
-          for (int i = 0; i < 600; i++) next.rules[$urandom_range(0, RuleCount - 1)] = random_rule(pool, src_en, range_en);
+          for (int i = 0; i < 600; i++)
+          next.rules[$urandom_range(0, RuleCount-1)] = random_rule(pool, src_en, range_en);
           next.default_action = 64'h1;
         end
         3: begin
@@ -772,10 +889,12 @@ module cay_host_tb;
           change = "delete, add, move prefixes";
           for (int i = 0; i < int'(RuleCount); i++) begin
             if (!next.has(i)) continue;
-            case ($urandom_range(0, 9))
+            case ($urandom_range(
+                0, 9
+            ))
               0: next.rules[i] = null;
-              1: if (src_en) next.rules[i].src = pool[$urandom_range(0, pool.size() - 1)];
-              2: next.rules[i].dst = pool[$urandom_range(0, pool.size() - 1)];
+              1: if (src_en) next.rules[i].src = pool[$urandom_range(0, pool.size()-1)];
+              2: next.rules[i].dst = pool[$urandom_range(0, pool.size()-1)];
               default: ;
             endcase
           end
@@ -808,11 +927,13 @@ module cay_host_tb;
       model.apply_all(q);
       host.flipped();
       check(model.epoch == host.current_epoch, "epochs of host and images differ");
-      check_classify(model, next, host.current_epoch, 300, "new epoch before retire", bank_sum, keys);
+      check_classify(model, next, host.current_epoch, 300, "new epoch before retire", bank_sum,
+                     keys);
       q.delete();
       host.emit_after_flip(q);
       model.apply_all(q);
-      check_classify(model, next, host.current_epoch, 300, "new epoch after retire", bank_sum, keys);
+      check_classify(model, next, host.current_epoch, 300, "new epoch after retire", bank_sum,
+                     keys);
     end
     check_model(model);
     $display("   %0d keys, %0.2f banks enabled per key", keys, bank_sum / keys);
@@ -861,7 +982,8 @@ module cay_host_tb;
     $display("-- re-encode: 1,000 referenced prefixes, exclusive to adaptive");
     random_prefixes(1000, pool, 2, 16);
     set.extra_prefixes[1] = pool;
-    for (int i = 0; i < 1500; i++) set.rules[$urandom_range(0, RuleCount - 1)] = random_rule(pool, 1, 1);
+    for (int i = 0; i < 1500; i++)
+      set.rules[$urandom_range(0, RuleCount-1)] = random_rule(pool, 1, 1);
     host.scheme = SchemeExclusive;
     check(host.stage(set, reason), {"re-encode set rejected: ", reason});
     $display("   exclusive labels up to %0d bits", host.next_encoder[1].max_len);
@@ -877,11 +999,12 @@ module cay_host_tb;
         if (q[i].data[8:4] == 5'd9 || q[i].data[8:4] == 5'd10) result_writes++;
       end
     end
-    $display("   %0d result writes, %0d rule writes, %0d trie word writes before the flip", result_writes,
-             host.table_writes_before - result_writes - trie_writes, trie_writes);
+    $display("   %0d result writes, %0d rule writes, %0d trie word writes before the flip",
+             result_writes, host.table_writes_before - result_writes - trie_writes, trie_writes);
     check(trie_writes == 0, "re-encode wrote trie words");
     model.apply_all(q);
-    check_classify(model, set, host.current_epoch, 1000, "re-encode, current epoch", bank_sum, keys);
+    check_classify(model, set, host.current_epoch, 1000, "re-encode, current epoch", bank_sum,
+                   keys);
     check_classify(model, set, !host.current_epoch, 1000, "re-encode, next epoch", bank_sum, keys);
     flip_and_retire(host, model);
     check_classify(model, set, host.current_epoch, 1000, "re-encode, after retire", bank_sum, keys);
@@ -956,7 +1079,8 @@ module cay_host_tb;
         rejected++;
         if (!why.exists(kind)) begin
           why[kind] = 0;
-          $display("   %s of rule %0d rejected: %s", text_if(modify, "modification", "move"), from, reason);
+          $display("   %s of rule %0d rejected: %s", text_if(modify, "modification", "move"), from,
+                   reason);
         end
         why[kind]++;
         continue;
@@ -995,15 +1119,15 @@ module cay_host_tb;
           checks++;
           if (got.hit != (want >= 0) || (want >= 0 && got.action != order[want].action)) begin
             failures++;
-            $display("MISMATCH: %s of rule %0d to %0d changed the winner of key %0h", text_if(modify, "modification", "move"),
-                     from, placed, key);
+            $display("MISMATCH: %s of rule %0d to %0d changed the winner of key %0h", text_if(
+                     modify, "modification", "move"), from, placed, key);
           end
         end
       end
     end
     check_model(model);
-    $display("   %0d modified, %0d moved, %0d rejected, %0d rules valid", modified, moved, rejected,
-             host.current_set.count());
+    $display("   %0d modified, %0d moved, %0d rejected, %0d rules valid", modified, moved,
+             rejected, host.current_set.count());
     foreach (why[kind]) $display("   rejected %0d times: %s...", why[kind], kind);
   endtask
 
@@ -1032,10 +1156,12 @@ module cay_host_tb;
     $display("   %0d roots, %0d prefixes below them, %0d labels changed, %0d trie words written",
              roots.size(), below, host.labels_changed, host.trie_words_written);
     check(host.trie_words_written == 0, "re-encode wrote trie words");
-    check(host.labels_changed >= 1000 && host.labels_changed <= below,
-          $sformatf("%0d labels changed for %0d prefixes below the roots", host.labels_changed, below));
+    check(host.labels_changed >= 1000 && host.labels_changed <= below, $sformatf(
+          "%0d labels changed for %0d prefixes below the roots", host.labels_changed, below));
     commit(host, model);
-    void'(check_walks(model, 1, host.current_epoch, live, 1'b0, host.cur_encoder[1], 1, "after the re-encode"));
+    void'(check_walks(
+        model, 1, host.current_epoch, live, 1'b0, host.cur_encoder[1], 1, "after the re-encode"
+    ));
     check_model(model);
   endtask
 
@@ -1129,7 +1255,8 @@ module cay_host_tb;
       test_reencode_below();
     end
     if (part == "" || part == "rules") test_rule_changes();
-    if (part == "" || part == "churn") for (int shape = 0; shape < 4; shape++) test_churn(shape, churn_changes);
+    if (part == "" || part == "churn")
+      for (int shape = 0; shape < 4; shape++) test_churn(shape, churn_changes);
     $display("%0d checks, %0d failures, %0.1f s", checks, failures, wall_seconds() - t0);
     void'($system({"rm -f ", clock_file}));
     if (failures == 0) $display("TEST PASSED");

@@ -3,10 +3,10 @@
 module cay_match_tb
   import cay_acl_pkg::*;
 #(
-  // The smallest build sets all three; only the counters concern this testbench
-  parameter bit SrcTrieEn   = 1'b1,
-  parameter bit PortRangeEn = 1'b1,
-  parameter bit CountersEn  = 1'b1
+    // The smallest build sets all three; only the counters concern this testbench
+    parameter bit SrcTrieEn   = 1'b1,
+    parameter bit PortRangeEn = 1'b1,
+    parameter bit CountersEn  = 1'b1
 );
 
   // Reference helpers take int indexes and use their low bits only
@@ -59,11 +59,11 @@ module cay_match_tb
     logic [RuleIndexWidth-1:0] rule;
     logic [ActionWidth-1:0]    action;
     logic                      epoch;
-    int                    cycle0;
+    int                        cycle0;
   } expect_t;
 
   typedef struct {
-    int                  due;
+    int                      due;
     logic [CounterWidth-1:0] value;
     string                   what;
   } read_expect_t;
@@ -90,30 +90,30 @@ module cay_match_tb
   } flow_t;
 
   // Design under test
-  logic                       clk;
-  logic                       rst_ni;
-  logic                       test_en = 1'b0;
-  logic                       epoch = 1'b0;
-  logic                       retire = 1'b0;
-  cay_side_t                  side;
-  cay_label_t                 src_label;
-  cay_label_t                 dst_label;
-  logic [RangeCount-1:0]      src_range;
-  logic [RangeCount-1:0]      dst_range;
-  logic                       slot_load;
-  cay_slot_ctl_t              slot_ctl;
-  slot_data_t                 slot_data;
-  logic                       array_rd_valid;
-  logic [ArrayReadBits-1:0]   array_rd_data;
-  cay_match_t                 match;
-  logic                       lookup;
-  logic [BankIndexWidth:0]    lookup_banks;
-  logic                       result_valid;
-  logic                       result_ready = 1'b0;
-  cay_result_t                result;
-  logic                       resolve_rd_valid;
-  logic [ResolveReadBits-1:0] resolve_rd_data;
-  logic                       init_done;
+  logic                                clk;
+  logic                                rst_ni;
+  logic                                test_en = 1'b0;
+  logic                                epoch = 1'b0;
+  logic                                retire = 1'b0;
+  cay_side_t                           side;
+  cay_label_t                          src_label;
+  cay_label_t                          dst_label;
+  logic          [     RangeCount-1:0] src_range;
+  logic          [     RangeCount-1:0] dst_range;
+  logic                                slot_load;
+  cay_slot_ctl_t                       slot_ctl;
+  slot_data_t                          slot_data;
+  logic                                array_rd_valid;
+  logic          [  ArrayReadBits-1:0] array_rd_data;
+  cay_match_t                          match;
+  logic                                lookup;
+  logic          [   BankIndexWidth:0] lookup_banks;
+  logic                                result_valid;
+  logic                                result_ready = 1'b0;
+  cay_result_t                         result;
+  logic                                resolve_rd_valid;
+  logic          [ResolveReadBits-1:0] resolve_rd_data;
+  logic                                init_done;
 
   initial begin
     clk = 1'b0;
@@ -121,44 +121,44 @@ module cay_match_tb
   end
 
   cay_tcam_array u_array (
-    .clk_i          (clk),
-    .rst_ni         (rst_ni),
-    .test_en_i      (test_en),
-    .epoch_i        (epoch),
-    .side_i         (side),
-    .src_label_i    (src_label),
-    .dst_label_i    (dst_label),
-    .src_range_i    (src_range),
-    .dst_range_i    (dst_range),
-    .slot_load_i    (slot_load),
-    .slot_ctl_i     (slot_ctl),
-    .slot_data_i    (slot_data[ArraySlotBits-1:0]),
-    .retire_i       (retire),
-    .rd_valid_o     (array_rd_valid),
-    .rd_data_o      (array_rd_data),
-    .match_o        (match),
-    .lookup_o       (lookup),
-    .lookup_banks_o (lookup_banks)
+      .clk_i         (clk),
+      .rst_ni        (rst_ni),
+      .test_en_i     (test_en),
+      .epoch_i       (epoch),
+      .side_i        (side),
+      .src_label_i   (src_label),
+      .dst_label_i   (dst_label),
+      .src_range_i   (src_range),
+      .dst_range_i   (dst_range),
+      .slot_load_i   (slot_load),
+      .slot_ctl_i    (slot_ctl),
+      .slot_data_i   (slot_data[ArraySlotBits-1:0]),
+      .retire_i      (retire),
+      .rd_valid_o    (array_rd_valid),
+      .rd_data_o     (array_rd_data),
+      .match_o       (match),
+      .lookup_o      (lookup),
+      .lookup_banks_o(lookup_banks)
   );
 
   cay_resolve #(
-    .CountersEn (CountersEn)
+      .CountersEn(CountersEn)
   ) u_resolve (
-    .clk_i          (clk),
-    .rst_ni         (rst_ni),
-    .test_en_i      (test_en),
-    .epoch_i        (epoch),
-    .match_i        (match),
-    .result_valid_o (result_valid),
-    .result_ready_i (result_ready),
-    .result_o       (result),
-    .slot_load_i    (slot_load),
-    .slot_ctl_i     (slot_ctl),
-    .slot_data_i    (slot_data[ResolveSlotBits-1:0]),
-    .retire_i       (retire),
-    .rd_valid_o     (resolve_rd_valid),
-    .rd_data_o      (resolve_rd_data),
-    .init_done_o    (init_done)
+      .clk_i         (clk),
+      .rst_ni        (rst_ni),
+      .test_en_i     (test_en),
+      .epoch_i       (epoch),
+      .match_i       (match),
+      .result_valid_o(result_valid),
+      .result_ready_i(result_ready),
+      .result_o      (result),
+      .slot_load_i   (slot_load),
+      .slot_ctl_i    (slot_ctl),
+      .slot_data_i   (slot_data[ResolveSlotBits-1:0]),
+      .retire_i      (retire),
+      .rd_valid_o    (resolve_rd_valid),
+      .rd_data_o     (resolve_rd_data),
+      .init_done_o   (init_done)
   );
 
   // Counter preload through the memory's address scramble
@@ -178,61 +178,64 @@ module cay_match_tb
   operand_t [BankCount-1:0] operand;
 
   for (genvar b = 0; b < BankCount; b++) begin : gen_operand
-    assign operand[b] = {u_array.gen_bank[b].u_bank.key_q, u_array.gen_bank[b].u_bank.cover_q,
-                         u_array.gen_bank[b].u_bank.epoch_q};
+    assign operand[b] = {
+      u_array.gen_bank[b].u_bank.key_q,
+      u_array.gen_bank[b].u_bank.cover_q,
+      u_array.gen_bank[b].u_bank.epoch_q
+    };
   end
 
   // Reference state
-  rule_t                   rules[RuleCount];
-  logic [ActionWidth-1:0]  actions[RuleCount];
-  bit                      action_known[RuleCount];
-  logic [ActionWidth-1:0]  defaults[2];
-  logic [CounterWidth-1:0] counters[RuleCount];
-  node_t                   nodes[NodeCount];
-  flow_t                   flows[FlowCount];
-  int                      pool[PoolSize];
-  int                      busy_rule[BusyCount];
-  int                      recent_hit[8];
-  int                      recent_next;
+  rule_t                            rules         [RuleCount];
+  logic          [ ActionWidth-1:0] actions       [RuleCount];
+  bit                               action_known  [RuleCount];
+  logic          [ ActionWidth-1:0] defaults      [        2];
+  logic          [CounterWidth-1:0] counters      [RuleCount];
+  node_t                            nodes         [NodeCount];
+  flow_t                            flows         [FlowCount];
+  int                               pool          [ PoolSize];
+  int                               busy_rule     [BusyCount];
+  int                               recent_hit    [        8];
+  int                               recent_next;
 
   // Scheduling state
-  item_t                   ring[RingSize];
-  expect_t                 expected[$];
-  read_expect_t            reads[$];
-  int                  cycle;
-  int                  last_pop;
-  int                  slot_until;
-  bit                      head_seen;
-  int                      errors;
-  logic [TagWidth-1:0]     next_tag;
-  ready_mode_e             ready_mode;
-  int                      burst_left;
+  item_t                            ring          [ RingSize];
+  expect_t                          expected      [        $];
+  read_expect_t                     reads         [        $];
+  int                               cycle;
+  int                               last_pop;
+  int                               slot_until;
+  bit                               head_seen;
+  int                               errors;
+  logic          [    TagWidth-1:0] next_tag;
+  ready_mode_e                      ready_mode;
+  int                               burst_left;
 
   // Plan for the current cycle
-  event                    plan_ready;
-  event                    cycle_done;
-  bit                      plan_reset;
-  item_t                   plan_item;
-  bit                      plan_slot;
-  cay_slot_ctl_t           plan_ctl;
-  slot_data_t              plan_data;
-  bit                      plan_retire;
+  event                             plan_ready;
+  event                             cycle_done;
+  bit                               plan_reset;
+  item_t                            plan_item;
+  bit                               plan_slot;
+  cay_slot_ctl_t                    plan_ctl;
+  slot_data_t                       plan_data;
+  bit                               plan_retire;
 
   // Statistics
-  int                      keys_sent;
-  int                      results_seen;
-  int                      hits_seen;
-  int                      slots_sent;
-  int                      reads_seen;
-  int                      flips_done;
-  int                      operand_loads;
-  int                      operand_holds;
-  int                      operand_idle;
+  int                               keys_sent;
+  int                               results_seen;
+  int                               hits_seen;
+  int                               slots_sent;
+  int                               reads_seen;
+  int                               flips_done;
+  int                               operand_loads;
+  int                               operand_holds;
+  int                               operand_idle;
 
   // Operands as the last edge left them, and the item the banks saw there
-  operand_t                operand_last[BankCount];
-  item_t                   operand_item;
-  bit                      operand_armed;
+  operand_t                         operand_last  [BankCount];
+  item_t                            operand_item;
+  bit                               operand_armed;
 
   // Report an error and stop after too many
   function automatic void fail(string message);
@@ -340,8 +343,8 @@ module cay_match_tb
         if (ctl.op == SlotWrite) begin
           rules[index].valid[e] = data[0];
         end else begin
-          expect_read(start + int'(RuleValidReadAt),
-                      {62'd0, rules[index].valid[1], rules[index].valid[0]}, "rule valid");
+          expect_read(start + int'(RuleValidReadAt), {
+                      62'd0, rules[index].valid[1], rules[index].valid[0]}, "rule valid");
         end
       end
       TableAction: begin
@@ -459,8 +462,8 @@ module cay_match_tb
         if (operand_item.kind == ItemKey && operand_item.bank_mask[b]) begin
           operand_loads++;
           if (operand[b] != operand_image(operand_item)) begin
-            fail($sformatf("bank %0d operands did not load the key with tag %h", b,
-                           operand_item.tag));
+            fail($sformatf("bank %0d operands did not load the key with tag %h", b, operand_item.tag
+                 ));
           end
         end else begin
           if (operand_item.kind == ItemKey) operand_holds++;
@@ -479,10 +482,10 @@ module cay_match_tb
 
   // Check the outputs of the cycle just started
   function automatic void check_cycle();
-    int                  appear;
-    item_t               it;
-    logic                any_read;
-    logic [ReadBits-1:0] data;
+    int                   appear;
+    item_t                it;
+    logic                 any_read;
+    logic  [ReadBits-1:0] data;
 
     check_operands();
 
@@ -500,8 +503,9 @@ module cay_match_tb
       if (last_pop + 1 > appear) appear = last_pop + 1;
       if (result_valid) begin
         if (cycle != appear) begin
-          fail($sformatf("result tag %h appeared in cycle %0d, expected %0d",
-                         expected[0].tag, cycle, appear));
+          fail($sformatf(
+               "result tag %h appeared in cycle %0d, expected %0d", expected[0].tag, cycle, appear
+               ));
         end
         head_seen = 1'b1;
       end else if (cycle >= appear) begin
@@ -524,12 +528,12 @@ module cay_match_tb
         fail("read return without a read slot");
       end else begin
         if (reads[0].due != cycle) begin
-          fail($sformatf("%s read returned in cycle %0d, expected %0d", reads[0].what, cycle,
-                         reads[0].due));
+          fail($sformatf(
+               "%s read returned in cycle %0d, expected %0d", reads[0].what, cycle, reads[0].due));
         end
         if (data[CounterWidth-1:0] != reads[0].value || data[ReadBits-1:CounterWidth] != '0) begin
-          fail($sformatf("%s read returned %h, expected %h", reads[0].what, data[63:0],
-                         reads[0].value));
+          fail($sformatf(
+               "%s read returned %h, expected %h", reads[0].what, data[63:0], reads[0].value));
         end
         void'(reads.pop_front());
       end
@@ -558,9 +562,19 @@ module cay_match_tb
     if (ex.hit) hits_seen++;
     if (result.tag != ex.tag || result.hit != ex.hit || result.rule != ex.rule
         || result.action != ex.action || result.epoch != ex.epoch) begin
-      fail($sformatf("result tag %h hit %b rule %0d action %h epoch %b, expected tag %h hit %b rule %0d action %h epoch %b",
-                     result.tag, result.hit, result.rule, result.action, result.epoch, ex.tag,
-                     ex.hit, ex.rule, ex.action, ex.epoch));
+      fail($sformatf(
+           "result tag %h hit %b rule %0d action %h epoch %b, expected tag %h hit %b rule %0d action %h epoch %b",
+           result.tag,
+           result.hit,
+           result.rule,
+           result.action,
+           result.epoch,
+           ex.tag,
+           ex.hit,
+           ex.rule,
+           ex.action,
+           ex.epoch
+           ));
     end
     last_pop  = cycle;
     head_seen = 1'b0;
@@ -622,21 +636,21 @@ module cay_match_tb
     // Drive the assembly inputs of the key from 36 cycles back
     it = (cycle >= int'(AtAssembly)) ? ring[RingBits'(cycle-int'(AtAssembly))] : bubble();
     if (it.kind == ItemBubble) it = bubble();
-    side.ctl.valid  = (it.kind == ItemKey);
-    side.ctl.slot   = (it.kind == ItemSlot);
-    side.ctl.epoch  = it.epoch;
-    side.tag        = it.tag;
-    side.bank_mask  = it.bank_mask;
-    side.src_port   = it.fields.src_port;
-    side.dst_port   = it.fields.dst_port;
-    side.next_hdr   = it.fields.next_hdr;
-    side.tcp_flags  = it.fields.tcp_flags;
-    side.dscp       = it.fields.dscp;
-    side.vrf        = it.fields.vrf;
-    src_range       = it.fields.src_range;
-    dst_range       = it.fields.dst_range;
-    src_label       = it.src;
-    dst_label       = it.dst;
+    side.ctl.valid = (it.kind == ItemKey);
+    side.ctl.slot  = (it.kind == ItemSlot);
+    side.ctl.epoch = it.epoch;
+    side.tag       = it.tag;
+    side.bank_mask = it.bank_mask;
+    side.src_port  = it.fields.src_port;
+    side.dst_port  = it.fields.dst_port;
+    side.next_hdr  = it.fields.next_hdr;
+    side.tcp_flags = it.fields.tcp_flags;
+    side.dscp      = it.fields.dscp;
+    side.vrf       = it.fields.vrf;
+    src_range      = it.fields.src_range;
+    dst_range      = it.fields.dst_range;
+    src_label      = it.src;
+    dst_label      = it.dst;
     if (it.kind != ItemKey) begin
       src_label.len = LabelLenWidth'($urandom_range(LabelWidth));
       dst_label.len = LabelLenWidth'($urandom_range(LabelWidth));
@@ -703,12 +717,12 @@ module cay_match_tb
                             cay_label_pair_t label_care, logic valid);
     slot_data_t      data;
     cay_rule_write_t image;
-    image.valid       = valid;
-    image.label_care  = label_care;
-    image.label_value = label_value;
-    image.care        = care;
-    image.value       = value;
-    data = random_data();
+    image.valid             = valid;
+    image.label_care        = label_care;
+    image.label_value       = label_value;
+    image.care              = care;
+    image.value             = value;
+    data                    = random_data();
     data[RuleWriteBits-1:0] = image;
     send_slot(SlotWrite, TableRule, index, slot_epoch, 1'b0, data);
   endtask
@@ -768,8 +782,8 @@ module cay_match_tb
     it.epoch = epoch;
     found    = reference_rule(it);
     if (found != (hit ? rule : -1)) begin
-      fail($sformatf("%s: reference gives rule %0d, case expects %0d", what, found,
-                     hit ? rule : -1));
+      fail($sformatf("%s: reference gives rule %0d, case expects %0d", what, found, hit ? rule : -1
+           ));
     end
     send_key(it);
   endtask
@@ -821,7 +835,7 @@ module cay_match_tb
       width = 1 + $urandom_range(width - 1);
       id = ($urandom_range(2) == 0) ? 0 : $urandom_range((1 << width) - 1);
       nodes[k].parent = parent;
-      nodes[k].len    = nodes[parent].len + width;
+      nodes[k].len = nodes[parent].len + width;
       nodes[k].label  = nodes[parent].label
                       | (LabelWidth'(id) << (LabelWidth - nodes[parent].len - width));
     end
@@ -889,22 +903,22 @@ module cay_match_tb
     cay_rule_fields_t care;
     cay_rule_fields_t value;
     cay_label_pair_t  label_value;
-    f                   = $urandom_range(FlowCount - 1);
-    src_node            = ($urandom_range(9) == 0) ? $urandom_range(NodeCount - 1)
-                                                   : ancestor(flows[f].src_node);
-    dst_node            = ancestor(flows[f].dst_node);
-    care.src_port       = PortWidth'(random_care(PortWidth));
-    care.dst_port       = PortWidth'(random_care(PortWidth));
-    care.src_range      = RangeCount'(random_care(RangeCount));
-    care.dst_range      = RangeCount'(random_care(RangeCount));
-    care.next_hdr       = NextHdrWidth'(random_care(NextHdrWidth));
-    care.tcp_flags      = TcpFlagsWidth'(random_care(TcpFlagsWidth));
-    care.dscp           = DscpWidth'(random_care(DscpWidth));
-    care.vrf            = VrfWidth'(random_care(VrfWidth));
-    value               = flows[f].fields & care;
+    f = $urandom_range(FlowCount - 1);
+    src_node = ($urandom_range(9) == 0) ? $urandom_range(NodeCount - 1) :
+        ancestor(flows[f].src_node);
+    dst_node = ancestor(flows[f].dst_node);
+    care.src_port = PortWidth'(random_care(PortWidth));
+    care.dst_port = PortWidth'(random_care(PortWidth));
+    care.src_range = RangeCount'(random_care(RangeCount));
+    care.dst_range = RangeCount'(random_care(RangeCount));
+    care.next_hdr = NextHdrWidth'(random_care(NextHdrWidth));
+    care.tcp_flags = TcpFlagsWidth'(random_care(TcpFlagsWidth));
+    care.dscp = DscpWidth'(random_care(DscpWidth));
+    care.vrf = VrfWidth'(random_care(VrfWidth));
+    value = flows[f].fields & care;
     if ($urandom_range(19) == 0) value = RuleFieldsWidth'({$urandom, $urandom, $urandom}) & care;
-    label_value.src     = nodes[src_node].label;
-    label_value.dst     = nodes[dst_node].label;
+    label_value.src = nodes[src_node].label;
+    label_value.dst = nodes[dst_node].label;
     write_rule(index, slot_epoch, value, care, label_value, label_care_of(src_node, dst_node),
                valid);
   endtask
@@ -915,7 +929,7 @@ module cay_match_tb
     int   index;
     logic slot_epoch;
     pick       = $urandom_range(99);
-    index      = pool[$urandom_range(PoolSize - 1)];
+    index      = pool[$urandom_range(PoolSize-1)];
     slot_epoch = ($urandom_range(4) == 0) ? epoch : !epoch;
     if (pick < 40) begin
       if (!action_known[index]) write_action(index, random64());
@@ -941,9 +955,9 @@ module cay_match_tb
   endtask
 
   task automatic random_phase(int cycles, int key_percent, int slot_percent);
-    int stop;
-    int     f;
-    item_t  it;
+    int    stop;
+    int    f;
+    item_t it;
     stop = cycle + cycles;
     while (cycle < stop) begin
       if (slot_free() && $urandom_range(19) == 0) begin
@@ -951,7 +965,7 @@ module cay_match_tb
         flips_done++;
         while (old_outstanding() != 0) begin
           if (credit() && $urandom_range(99) < key_percent) begin
-            f = $urandom_range(FlowCount - 1);
+            f              = $urandom_range(FlowCount - 1);
             plan_item      = key_from_flow(f);
             plan_item.kind = ItemKey;
           end
@@ -963,7 +977,8 @@ module cay_match_tb
         continue;
       end
       if (credit() && $urandom_range(99) < key_percent) begin
-        f = ($urandom_range(1) == 0) ? $urandom_range(BusyCount - 1) : $urandom_range(FlowCount - 1);
+        f = ($urandom_range(1) == 0) ? $urandom_range(BusyCount - 1) :
+            $urandom_range(FlowCount - 1);
         it = key_from_flow(f);
         if (f < int'(BusyCount)) begin
           it.src       = node_label(flows[f].src_node);
@@ -1073,7 +1088,7 @@ module cay_match_tb
       write_action(order[i], 64'hB000_0000_0000_0000 | 64'(order[i]));
       write_rule(order[i], epoch, flows[0].fields, '1, '0, '0, 1'b1);
     end
-    it        = exact_key(0);
+    it = exact_key(0);
     send_checked(it, 1'b1, 389, "lowest entry of bank 3");
     write_valid(389, epoch, 1'b0);
     send_checked(it, 1'b1, 511, "last entry of bank 3 over bank 9");
@@ -1108,12 +1123,12 @@ module cay_match_tb
     read_table(TableDefaultAction, 0, !epoch, 1'b0);
     read_table(TableDefaultAction, 0, epoch, 1'b0);
 
-    label_x.src = 20'hA0000;
-    label_x.dst = 20'h30000;
-    label_y.src = 20'hA8000;
-    label_y.dst = 20'h38000;
-    care.src    = 20'hF8000;
-    care.dst    = 20'hF8000;
+    label_x.src     = 20'hA0000;
+    label_x.dst     = 20'h30000;
+    label_y.src     = 20'hA8000;
+    label_y.dst     = 20'h38000;
+    care.src        = 20'hF8000;
+    care.dst        = 20'hF8000;
 
     key_x           = exact_key(1);
     key_x.src.label = label_x.src;
@@ -1238,9 +1253,9 @@ module cay_match_tb
   endtask
 
   task automatic case_counter_carry();
-    logic [CounterWidth-1:0] starts[3];
-    item_t                   key_r;
-    int                      rule_r;
+    logic  [CounterWidth-1:0] starts [3];
+    item_t                    key_r;
+    int                       rule_r;
     $display("[%0d] case: counter carry into the high half", cycle);
     starts[0] = 64'h0000_0000_FFFF_FFFD;
     starts[1] = 64'h0000_0007_FFFF_FFFF;
@@ -1313,25 +1328,25 @@ module cay_match_tb
   endtask
 
   initial begin
-    int    seed;
-    errors       = 0;
-    cycle        = 0;
-    last_pop     = 0;
-    slot_until   = -1;
-    head_seen    = 1'b0;
-    next_tag     = '0;
-    ready_mode   = ReadyAlways;
-    burst_left   = 0;
-    keys_sent    = 0;
-    results_seen = 0;
-    hits_seen    = 0;
-    slots_sent   = 0;
-    reads_seen   = 0;
-    flips_done   = 0;
-    plan_reset   = 1'b0;
-    rst_ni       = 1'b1;
-    recent_next  = 0;
-    recent_hit   = '{default: 0};
+    int seed;
+    errors        = 0;
+    cycle         = 0;
+    last_pop      = 0;
+    slot_until    = -1;
+    head_seen     = 1'b0;
+    next_tag      = '0;
+    ready_mode    = ReadyAlways;
+    burst_left    = 0;
+    keys_sent     = 0;
+    results_seen  = 0;
+    hits_seen     = 0;
+    slots_sent    = 0;
+    reads_seen    = 0;
+    flips_done    = 0;
+    plan_reset    = 1'b0;
+    rst_ni        = 1'b1;
+    recent_next   = 0;
+    recent_hit    = '{default: 0};
     operand_loads = 0;
     operand_holds = 0;
     operand_idle  = 0;
@@ -1340,9 +1355,9 @@ module cay_match_tb
     $display("match testbench, counters %0d", CountersEn);
 
     for (int i = 0; i < RuleCount; i++) begin
-      rules[i].written  = 1'b0;
-      action_known[i]   = 1'b0;
-      counters[i]       = '0;
+      rules[i].written = 1'b0;
+      action_known[i]  = 1'b0;
+      counters[i]      = '0;
     end
     model_reset();
     build_nodes();
