@@ -172,7 +172,10 @@ entries (one row of two 2048 x 39 macros instead of eight), because only the
 row select differs. A rule bank is laid out with 8 of its 128 entries, which
 are all alike. Each unit's ports carry only what it uses, and each die is
 sized for its cells at about 40 % to 50 % utilization unless its pins need
-more edge (layout section of `doc/verification.rst`). On the current RTL
+more edge (layout section of `doc/verification.rst`). The logic that the rule
+array and the label tries hold around their child units (slot register
+copies, key assembly, rule valid read select, read-back merge) and the top
+level are in no layout run and are timed only by `make synth`. On the current RTL
 eight units pass: the rule bank, the trie stage, the port range encoder, the
 key front end, the update engine, the register window, the trie result table
 and the trie root. Those runs had 6 or 8 threads, beside tests and synthesis:
