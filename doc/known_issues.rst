@@ -31,16 +31,13 @@ Targets and checks
        macros in facing columns. The margin must be checked again on a routed
        full-size stage.
    * - Layout (``make pnr``)
-     - Missed. On the current RTL eight units pass: the rule bank (8
-       entries), the trie stage (64 words), the port range encoder, the key
-       front end, the update engine, the register window with its registered
-       AXI channels, the trie result table (2,048 entries, at the second
-       attempt, with hold repaired at a 50 ps margin) and the trie root (at
-       the second attempt, 15.3 GB). The resolve's first attempt, at full
-       size with its macros placed by ``syn/macro_resolve.tcl``, passed
-       clock tree synthesis with no negative slack and was in global routing
-       when its figures were taken. Its routed result is not recorded.
-       Figures are in the layout section of ``verification.rst``.
+     - Passed by all nine units on the current RTL, the rule bank (8 of 128
+       entries), the trie stage (64 words) and the trie result table (2,048
+       of 16,384 entries) at reduced sizes. The trie result table, the trie
+       root and the resolve passed at their second attempts, the result
+       table and the resolve with hold repaired at a 50 ps margin. The whole
+       block is not laid out (see Logic in no layout run). Figures are in
+       the verification guide, section Layout.
    * - Trie stage at 256 words
      - Missed after three attempts on the RTL before the port change
        (``make pnr-cay_trie_stage`` with ``Words 256``). The last, on a 230 x
@@ -55,8 +52,9 @@ Targets and checks
        their cells. The 64-word trie stage still peaks at 10.3 GB on its
        144 um die (``make pnr-cay_trie_stage``) and the trie root at 15.3 GB
        on its 140 um die (``make pnr-cay_trie_root``), both set by their
-       2,500 to 2,600 pins, so no second job of any size can share the
-       machine with the trie root's detailed routing.
+       2,500 to 2,600 pins, and the resolve at 17.6 GB on its 200 x 192 um
+       die (``make pnr-cay_resolve``), so no second job of any size can
+       share the machine with their detailed routing.
    * - Gate-level checks (``make gate-test``, ``make gate-reset``)
      - Passed on the ``small`` build only (one bank of 16 rules, 64 trie
        words per stage, 256 results, no source trie, ranges or counters).

@@ -801,14 +801,14 @@ missing.
    * - Layout of every unit, all nets routed, no router DRC violation, no
        negative setup or hold slack at WC and BC
      - ``make pnr``, see *Layout*
-     - See *Layout*. Eight units pass, with the tightest setup at +313.2 ps
+     - Met. All nine units pass, with the tightest setup at +313.2 ps
        (``cay_trie_stage``, WC) and the tightest hold at +18.3 ps
-       (``cay_key_frontend``, BC). ``cay_resolve`` has not finished, with
-       setup +343.3 / +652.8 ps and hold +6.5 / +0.4 ps after clock tree
-       synthesis (``make pnr-cay_resolve``). Missed (Known issues, Layout)
+       (``cay_key_frontend``, BC). The logic around the array's banks and
+       the tries' stages and the top level are in no layout run (Known
+       issues, Logic in no layout run)
    * - Separate minimum and maximum delays on every port
      - ``make pnr``, see *Layout*, pass criteria
-     - See *Layout*. Met in the eight units that passed
+     - Met in all nine units
    * - Full-size design synthesized and timed at 450 MHz
      - ``make synth``
      - Met before placement, +482 ps register to register, +611 ps input to
@@ -2076,11 +2076,14 @@ reports before being run again.
 The table gives the last run of each unit. Slacks are in ps (setup and hold
 at WC / BC), from the routed design where a run finished and otherwise after
 clock tree synthesis from ``cay_cts_corners.rpt``. Cells are counted after
-detailed placement. Run times are wall times on a shared machine. The rule
-bank, the trie stage, the port range encoder, the key front end, the update
-engine, the register window, the trie result table and the trie root were
-run on the current RTL with 6 or 8 threads (``PNR_CORES``), beside the tests
-and full-size synthesis.
+detailed placement. Run times are wall times on a shared machine. Every
+unit was run on the current RTL with 6 or 8 threads (``PNR_CORES``), most of
+them beside the tests and full-size synthesis. The resolve's routing had the
+machine but for small unit test builds in scheduler groups at nice 19.
+``syn/check_pnr.py`` was run again on the build folders of the seven units
+still on disk and printed PASS for each. The folders of the rule bank and
+the trie stage were removed after their runs, so their figures are those
+the check printed when they ran.
 
 Linux gives each login session its own scheduler group (autogroup) and shares
 the cores between groups before ``nice`` counts. A layout started from one
@@ -2179,14 +2182,20 @@ of it before that setting.
      - 133 min with 8 threads, 7.3 GB
    * - ``cay_resolve``
      - full, 200 x 192 um (47 % with the macros)
-     - 18 macros
-     - 343.3 / 652.8 (after clock tree synthesis)
-     - 6.5 / 0.4 (after clock tree synthesis)
-     - not reached
-     - not reached. The first attempt was in global routing when these
-       figures were taken, and its end is not recorded
-     - 54 min to the end of clock tree synthesis, with 6 threads beside a CI
-       run that had priority
+     - 53,449 and 18 macros
+     - 516.4 / 592.0 (routed)
+     - 71.1 / 33.6 (routed)
+     - 0
+     - 0 violations after seven passes (11,137, 1,443, 686, 10, 1, 1, 0),
+       49,729 nets routed, passed at the second attempt with
+       ``HOLD_SLACK_MARGIN`` 50 ps. The first attempt routed with 0
+       violations after seven passes but missed hold at BC by 5.4 ps from
+       the counter flops to a register file's write data pins. The second
+       attempt ran from clock tree synthesis on the first attempt's
+       placement, which the margin does not change
+     - 84 min from clock tree synthesis with 6 threads (detailed routing
+       66 min), 17.6 GB, after 49 min of synthesis and placement beside a CI
+       run
 
 Recovery and removal were reported and met at both corners for every unit
 above that finished. No path failed after placement, so no RTL change was needed for
@@ -2201,7 +2210,9 @@ cells, peaked at 7.3 GB and finished. The 64-word trie stage on its 144 um
 die held 1.05 million V1 shapes and peaked at 10.3 GB, about what the
 256-word stage on its 230 x 206 um die had reached at 20 % of its first pass.
 The trie root on its 140 um die held 2.0 million V1 shapes for 42,226 cells
-and peaked at 15.3 GB.
+and peaked at 15.3 GB. The resolve on its 200 x 192 um die held 1.9 million
+for 53,449 cells and 18 macros and peaked at 17.6 GB, so it needs the
+machine alone.
 
 The resolve holds two 2048 x 39 action macros and sixteen 128 x 64 register
 files of the counters. The automatic macro placer found no placement for them

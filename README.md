@@ -175,10 +175,9 @@ sized for its cells at about 40 % to 50 % utilization unless its pins need
 more edge (layout section of `doc/verification.rst`). The logic that the rule
 array and the label tries hold around their child units (slot register
 copies, key assembly, rule valid read select, read-back merge) and the top
-level are in no layout run and are timed only by `make synth`. On the current RTL
-eight units pass: the rule bank, the trie stage, the port range encoder, the
-key front end, the update engine, the register window, the trie result table
-and the trie root. Those runs had 6 or 8 threads, beside tests and synthesis:
+level are in no layout run and are timed only by `make synth`. On the current
+RTL all nine units pass. Those runs had 6 or 8 threads, most of them beside
+tests and synthesis:
 
 | Unit | Size | Result | Measured by |
 |------|------|--------|-------------|
@@ -190,7 +189,7 @@ and the trie root. Those runs had 6 or 8 threads, beside tests and synthesis:
 | `cay_update_engine` | full size, 1,125 pins, 68 um die (set by the pins), 8,481 cells, 956 um2 at 22 % | passed: 7,745 nets routed, none unrouted, no overflow, 0 DRC; setup +853.5 ps (WC), +1,125.2 ps (BC); hold +50.1 ps (WC), +46.9 ps (BC); recovery +1,241.9 ps and removal +39.4 ps (WC); 25 minutes, 5.0 GB | `make pnr-cay_update_engine PNR_CORES=8` |
 | `cay_trie_root` | full size, 2,504 pins, 140 um square die (set by the pins), 42,226 cells, 4,704 um2 at 25 % | passed at the second attempt: 40,915 nets routed, none unrouted, no overflow, 0 DRC after seven passes (10,025 after the first); setup +484.7 ps (WC), +889.6 ps (BC); hold +26.2 ps (WC), +30.2 ps (BC); recovery +1,126.4 ps and removal +46.2 ps (WC); 149 minutes with 6 threads, detailed routing 96 minutes, 15.3 GB. The first attempt, beside a two-core CI run, was stopped at 80 % of the first detailed routing pass | `make pnr-cay_trie_root PNR_CORES=6` |
 | `cay_trie_result` | 2,048 of 16,384 entries, 236 pins, 2 macros, 92 x 192 um die, 5,088 cells, 6,997 um2 at 41 % | passed at the second attempt, with hold repaired at a 50 ps margin: 1,233 nets routed, none unrouted, no overflow, 0 DRC; setup +882.6 ps (WC), +1,330.8 ps (BC); hold +37.2 ps (WC), +23.9 ps (BC); recovery +1,619.0 ps and removal +75.9 ps (WC); 17 minutes with 6 threads beside another layout, 3.8 GB. The first attempt, with no margin, missed hold by 28.9 ps (WC) and 8.0 ps (BC) from the slot data inputs to the macro write data pins | `make pnr-cay_trie_result PNR_CORES=6` |
-| `cay_resolve` | full size, 2,323 pins, 18 macros placed by `syn/macro_resolve.tcl`, 200 x 192 um die, 17,485 um2 at 47 % with the macros | not finished: placed and through clock tree synthesis in 54 minutes with 6 threads beside a CI run that had priority, setup +343.3 ps (WC), +652.8 ps (BC), hold +6.5 ps (WC), +0.4 ps (BC) after clock tree synthesis; the first attempt was in global routing when these figures were taken | `make pnr-cay_resolve PNR_CORES=6` |
+| `cay_resolve` | full size, 2,323 pins, 18 macros placed by `syn/macro_resolve.tcl`, 200 x 192 um die, 53,449 cells, 17,576 um2 at 47 % with the macros | passed at the second attempt, with hold repaired at a 50 ps margin: 49,729 nets routed, none unrouted, no overflow, 0 DRC after seven passes (11,137 after the first); setup +516.4 ps (WC), +592.0 ps (BC); hold +71.1 ps (WC), +33.6 ps (BC); recovery +1,054.3 ps and removal +91.5 ps (WC); clock tree synthesis to the end in 84 minutes with 6 threads (detailed routing 66 minutes), 17.6 GB, on the placement of the first attempt (49 minutes beside a CI run). The first attempt routed with 0 DRC but missed hold at BC by 5.4 ps from the counter flops to a register file's write data pins | `make pnr-cay_resolve PNR_CORES=6` |
 
 Gate level, on the netlist of the `small` build (one bank of 16 rules, 64 trie
 words per stage, 256 results, no source trie, ranges or counters). The method
@@ -202,7 +201,26 @@ is in the gate-level section of `doc/verification.rst`:
 | Reset from X in Icarus with the ASAP7 cell models, current RTL | passed: every control output known in reset and in the 400 cycles after it, `key_ready_o` rising 2 cycles after reset | `make gate-reset` |
 | `small_classify` under Verilator, each cell replaced by its Liberty function, current RTL | passed: 3,008 results with 1,792 hits and no mismatch, 7 of them checked at exactly 44 cycles, in 165 s after a build of 2 hours 6 minutes beside a layout run | `make gate-test` |
 
-Release 1.0 is not claimed.
+## Release 1.0
+
+This is release 1.0. Each check of the release, with the make target that
+measured it:
+
+| Check | Figure | Measured by |
+|-------|--------|-------------|
+| Every unit of `syn/units.mk` laid out, every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2,222 ps, recovery and removal met | 9 of 9 units pass (table above); `syn/check_pnr.py` re-run on the seven build folders still on disk printed PASS for each, and the folders of the rule bank and the trie stage were removed after their runs, so their figures are those of their run reports | `make pnr` |
+| Full-size synthesis timed at the slow corner, no negative slack | +482 ps worst (register to register), +611 ps input to register | `make synth` |
+| Gate-level netlist passes one top-level test | `small_classify` passed on the netlist of the current RTL: 3,008 results, no mismatch | `make gate-test` |
+| Netlist started from X in Icarus leaves reset with every control output known | passed on the current RTL | `make gate-reset` |
+| Known issues hold no data corruption, hang or missing feature | none listed; the deviations and missed targets that remain are listed in `doc/known_issues.rst` | `doc/known_issues.rst` |
+
+The release carries these deviations and misses, each with its reason in
+`doc/known_issues.rst`: the trie root is held in flops rather than SRAM, the
+retire copy after a FLIP also clocks the value and care flops of every rule
+entry, the builds that leave out one option alone are linted and elaborated
+but not simulated, the gate-level checks run on the `small` build only, the
+logic around the array's banks and the tries' stages and the top level are
+in no layout run, and CI misses its half-hour aim.
 
 Open points, failed targets and checks that were not run are listed in
 `doc/known_issues.rst`.
