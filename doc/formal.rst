@@ -48,10 +48,10 @@ proofs. A proof passes only when SymbiYosys reports PASS. A counterexample, an
 undecided induction step, a crash or a time-out (30 minutes, or
 ``FORMAL_TIMEOUT`` seconds) is a failure, and the script then exits non-zero.
 The proofs run side by side, one per core (``FORMAL_JOBS`` sets the count).
-In the last ``make formal`` run (``FORMAL_JOBS=2``), on six cores that a
-layout run kept busy, all six proofs passed and the whole run took 22 minutes.
-Wall time in that run depends mostly on the load, so the table also gives the
-process time that SymbiYosys reports for each proof.
+In the last ``make formal``, in ``.ci/run`` on six cores at ``nice`` 10 beside
+``make test``, all six proofs passed in 512 s. Wall time depends mostly on the
+load, so the table also gives the process time that SymbiYosys reported for
+each proof in an earlier run of the same proofs on a loaded machine.
 
 Every wrapper reads the RTL with ``SYNTHESIS`` defined, which removes the
 units' own assertions, because Yosys does not read SVA implications. Those
@@ -65,43 +65,43 @@ assertions still run in every simulation.
      - Engine
      - Depth
      - Sizes
-     - Last ``make formal``
+     - ``make formal`` in ``.ci/run``, wall time (process time)
    * - ``cay_fifo``
      - ``cay_fifo``
      - abc pdr
      - Unbounded
      - ``Depth`` 4, ``Width`` 3
-     - PASS, 60 s wall, 4 s process
+     - PASS, 16 s (4 s)
    * - ``cay_frontend``
      - ``cay_key_frontend``
      - abc pdr
      - Unbounded
      - Full size, 64 credits
-     - PASS, 1,009 s wall, 74 s process
+     - PASS, 487 s (74 s)
    * - ``cay_engine_epoch``
      - ``cay_update_engine``
      - abc pdr
      - Unbounded
      - ``TrieWords`` 4, ``TrieResults`` 8, results within 8 cycles
-     - PASS, 1,027 s wall, 60 s process
+     - PASS, 512 s (60 s)
    * - ``cay_engine_slot``
      - ``cay_update_engine``
      - smtbmc yices, k-induction
      - Unbounded (induction at k = 4)
      - As ``cay_engine_epoch``, one slot register of 1,040 data bits
-     - PASS, 227 s wall, 8 s process
+     - PASS, 45 s (8 s)
    * - ``cay_axi_buffer``
      - ``cay_axi_buffer``
      - abc pdr
      - Unbounded
      - ``Width`` 34
-     - PASS, 23 s wall, under 1 s process
+     - PASS, 6 s (under 1 s)
    * - ``cay_window``
      - ``cay_reg_window``
      - abc pdr
      - Unbounded
      - Full size, 64-entry command FIFO
-     - PASS, 219 s wall, 8 s process
+     - PASS, 46 s (8 s)
 
 Command FIFO
 ------------

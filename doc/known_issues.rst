@@ -104,10 +104,6 @@ Targets and checks
        init done, slots and credits. Sharing one register needs a new
        connection at the top and a new proof of both units' reset
        properties.
-   * - CI run time (``.ci/run``)
-     - About three minutes over the half hour. The current tree passed
-       every step on six cores in 1,967 s (``make test`` 1,474 s, ``make
-       mutants`` 768 s), beside a layout at the lowest priority.
    * - CI on two cores (``.ci/run``)
      - Missed. A ``.ci/run`` of the current tree on two cores, beside
        layouts on the other six, was stopped after 96 minutes

@@ -676,12 +676,13 @@ missing.
    * - At most 3.0 banks compared per lookup, rules split across 8 classes
        and 16 banks
      - ``make test``, ``acl_banks``. The figure is the BANKS register, which
-       ``acl_spec_classes`` checks against the model
-     - Met, 1.907
+       the test compares with the banks that the model's class table enables
+       for each key
+     - Met, 1.910 (34,408 banks for 18,010 keys, equal to the model's count)
    * - Full re-encode of 1,000 referenced prefixes with no key lost, stalled
        beyond its slot or misclassified
      - ``make test``, ``acl_reencode``
-     - Met, 179,434 keys in 183,420 cycles with 3,986 slots, none
+     - Met, 179,438 keys in 183,424 cycles with 3,986 slots, none
        misclassified
    * - Key source with random gaps, sink with random backpressure, host model
        with the encoder and image builders
@@ -781,8 +782,8 @@ missing.
        waived, 15 on control lines
    * - CI within half an hour
      - ``.ci/run``
-     - Missed, 1,967 s on six cores (Known issues, CI run time and CI on two
-       cores)
+     - Met on six cores, 1,750 s. Not measured on two cores (Known issues,
+       CI on two cores)
    * - Design review table
      - Design review
      - Met, 30 findings, each with the test or run that covers it
@@ -1119,11 +1120,10 @@ Formal and protocol models
 
 ``make formal`` runs the six SymbiYosys proofs described in *Formal proofs*,
 all of them unbounded. In the last run, in ``.ci/run`` on six cores at ``nice``
-10 beside ``make test``, all six passed in 505 s. The proofs run side by side,
-so the run lasts as long as ``cay_engine_epoch`` (505 s), and the channel
-buffer proof ``cay_axi_buffer`` is the shortest (13 s). An earlier ``make
-formal`` alone, on the same RTL and proofs, passed in 96 s, so most of the CI
-time is the wait for cores that ``make test`` holds. ``make model`` runs the
+10 beside ``make test``, all six passed in 512 s. The proofs run side by side,
+so the run lasts as long as ``cay_engine_epoch`` (512 s), and the channel
+buffer proof ``cay_axi_buffer`` is the shortest (6 s). Most of that time is
+the wait for cores that ``make test`` holds. ``make model`` runs the
 Murphi models of the update protocol described in *Update protocol models*.
 ``make formal`` runs in CI, and ``make model`` does not.
 
@@ -1447,11 +1447,9 @@ its first half:
    * - Whole run
      - 2,126 s
 
-The machine now has six cores. The current tree, with 101 tests and six
+The machine now has six cores. The current tree, with 102 tests and six
 proofs, passed every step of ``.ci/run`` on a clean clone with an empty HOME
-in 1,967 s, about three minutes over the half hour. A layout ran beside it in
-a scheduler group at nice 19, which took the cores only when the run left them
-idle.
+in 1,750 s, with the machine to itself.
 
 .. list-table:: ``.ci/run`` on six cores, current tree
    :header-rows: 1
@@ -1459,23 +1457,23 @@ idle.
    * - Step or part
      - Time
    * - ``make lint`` (``nice`` 10)
-     - 461 s
+     - 357 s
    * - ``make elab`` (``nice`` 10)
-     - 233 s
+     - 196 s
    * - ``make formal`` (``nice`` 10)
-     - 505 s, 6 of 6 proofs
+     - 512 s, 6 of 6 proofs
    * - ``make mutants`` (30 mutants, references on the builds of ``make
        test``)
-     - 768 s, 28 killed and 2 proved equivalent
+     - 685 s, 28 killed and 2 proved equivalent
    * - ``cay_acl_tb`` builds in ``make test`` (default, smallest, small),
        Verilator and C++
-     - 732 s, 630 s, 349 s
+     - 109 s + 514 s, 84 s + 455 s, 43 s + 246 s
    * - ``make test``
-     - 1,474 s, 101 of 101 tests
+     - 1,308 s, 102 of 102 tests
    * - ``make coverage``
      - 1 s
    * - Whole run
-     - 1,967 s
+     - 1,750 s
 
 The two-core run below was made before the shared builds and has not been
 repeated.

@@ -112,20 +112,20 @@ Figures from `make test` are printed by the named test in its log under
 |--------|--------|----------|-------------|
 | Keys accepted per cycle, no updates, sink always ready | exactly 1.0 | 1.0000 (20,000 keys in 20,000 cycles) | `make test`, `acl_throughput` |
 | Keys accepted per cycle, one table write every 64 cycles | at least 0.98 | 0.9844 (18,900 keys in 19,200 cycles) | `make test`, `acl_throughput` |
-| Latency from key to result | exactly 44 cycles | 44 for all 39,104 results checked | `make test`, `acl_throughput` |
-| Banks compared per lookup, 8 classes over 16 banks | at most 3.0 | 1.907 | `make test`, `acl_banks` |
-| Re-encode of 1,000 referenced prefixes, 2,048 rules, full-rate keys | no key lost, stalled or misclassified | 179,434 keys in 183,420 cycles with 3,986 slots, none misclassified | `make test`, `acl_reencode` |
+| Latency from key to result | exactly 44 cycles | 44 for all 39,106 results checked | `make test`, `acl_throughput` |
+| Banks compared per lookup, 8 classes over 16 banks | at most 3.0 | 1.910 (34,408 banks for 18,010 keys, equal to the count from the reference model's class table) | `make test`, `acl_banks` |
+| Re-encode of 1,000 referenced prefixes, 2,048 rules, full-rate keys | no key lost, stalled or misclassified | 179,438 keys in 183,424 cycles with 3,986 slots, none misclassified | `make test`, `acl_reencode` |
 | Single-prefix deletes and adds near 8,192 prefixes, four shapes, full-rate keys, sink backpressure | every change commits, no key misclassified | 30 of 30 committed per shape in each build, none misclassified | `make test`, `acl_churn_*` |
-| Re-encode of 1,000 prefixes on a trie filled to 8,192 | no key lost, stalled or misclassified | 101,278 keys in 103,527 cycles with 2,249 slots, none misclassified | `make test`, `acl_reencode_full` |
-| Rule modifications and moves at 2,040 of 2,048 rules | no key misclassified | 79 modified, 102 moved, 19 rejected before writing (no free index keeps the order) | `make test`, `acl_rule_churn` |
+| Re-encode of 1,000 prefixes on a trie filled to 8,192 | no key lost, stalled or misclassified | 103,883 keys in 106,190 cycles with 2,307 slots, none misclassified | `make test`, `acl_reencode_full` |
+| Rule modifications and moves at 2,040 of 2,048 rules | no key misclassified | 72 modified, 110 moved, 18 rejected before writing (no free index keeps the order) | `make test`, `acl_rule_churn` |
 | Encoder example, maximum label length (basic, exclusive, adaptive) | 7, 6, 4 | 7, 6, 4 | `make test`, `host_model` |
-| Tests | all pass | 101 passed, 0 failed (1,474 s on 6 cores in `.ci/run`) | `make test` |
-| Formal proofs | all pass | 6 of 6 unbounded proofs pass (505 s at `nice` 10 in `.ci/run`) | `make formal` |
+| Tests | all pass | 102 passed, 0 failed (1,308 s on 6 cores in `.ci/run`) | `make test` |
+| Formal proofs | all pass | 6 of 6 unbounded proofs pass (512 s at `nice` 10 in `.ci/run`) | `make formal` |
 | Coverage of the top-level and wrappers tests | 90 % of lines and branches, every cover point | 100.0 % lines, 99.3 % branches, every cover point hit | `make coverage` after `make test` |
 | Mutants | every one killed, at most two waived | 28 killed, 2 proved equivalent by eqy (M04, M21), none waived | `make mutants` |
 | AXI writes and reads per cycle, BREADY and RREADY high | one of each per cycle | 1.000 writes and 1.000 reads per cycle (64 of each in 64 cycles), each answered 2 cycles after acceptance | `make test`, `acl_axi_throughput` |
 | Synthesis, full size | 450 MHz at the slow corner | +482 ps worst slack before placement, met | `make synth` |
-| CI run time, 6 cores | about half an hour | 1,967 s, every step passed, beside a layout at the lowest priority | `.ci/run` on a clean clone with an empty HOME |
+| CI run time, 6 cores | about half an hour | 1,750 s, every step passed, with the machine to itself | `.ci/run` on a clean clone with an empty HOME |
 | CI run time, 2 cores | about half an hour | missed: stopped after 96 minutes in `make test` with 19 of 89 tests passed and none failed, beside layouts on the other cores; 5,645 s in the last complete run, before the shared builds | `.ci/run` under `taskset -c 0,1` |
 
 Trie words used per stage (stages 1 to 15) by the four 8,192-prefix capacity
@@ -220,7 +220,7 @@ retire copy after a FLIP also clocks the value and care flops of every rule
 entry, the builds that leave out one option alone are linted and elaborated
 but not simulated, the gate-level checks run on the `small` build only, the
 logic around the array's banks and the tries' stages and the top level are
-in no layout run, and CI misses its half-hour aim.
+in no layout run, and CI on two cores misses its half-hour aim.
 
 Open points, failed targets and checks that were not run are listed in
 `doc/known_issues.rst`.
