@@ -214,11 +214,12 @@ measured it:
 | Netlist started from X in Icarus leaves reset with every control output known | passed on the current RTL | `make gate-reset` |
 | Known issues hold no data corruption, hang or missing feature | none listed; the deviations and missed targets that remain are listed in `doc/known_issues.rst` | `doc/known_issues.rst` |
 
-The release carries these deviations and misses, each with its reason in
-`doc/known_issues.rst`: the trie root is held in flops rather than SRAM, the
+The release carries deviations and misses, each with its reason in
+`doc/known_issues.rst`. Among them: the trie root is held in flops rather than SRAM, the
 retire copy after a FLIP also clocks the value and care flops of every rule
 entry, the builds that leave out one option alone are linted and elaborated
-but not simulated, the gate-level checks run on the `small` build only, the
+but not simulated, the smallest build runs 42 of the 45 default top-level
+tests, the gate-level checks run on the `small` build only, the
 logic around the array's banks and the tries' stages and the top level are
 in no layout run, and CI on two cores misses its half-hour aim.
 
