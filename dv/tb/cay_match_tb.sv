@@ -457,11 +457,13 @@ module cay_match_tb
   // holds its operands unchanged. Reset cycles are only sampled, because the
   // side inputs stay as they were.
   function automatic void check_operands();
+    operand_t expected = operand_image(operand_item);
+
     for (int b = 0; b < BankCount; b++) begin
       if (operand_armed && rst_ni) begin
         if (operand_item.kind == ItemKey && operand_item.bank_mask[b]) begin
           operand_loads++;
-          if (operand[b] != operand_image(operand_item)) begin
+          if (operand[b] != expected) begin
             fail($sformatf("bank %0d operands did not load the key with tag %h", b, operand_item.tag
                  ));
           end
