@@ -1,0 +1,5 @@
++incdir+.
+-y .
++libext+.sv
+cay_route_pkg.sv
+cay_route.sv
