@@ -34,17 +34,20 @@ RTL_LISTS = {
     "min": ROOT / "rtl" / "cay_acl_min.f",
     "small": ROOT / "rtl" / "cay_acl_small.f",
     "macros": ROOT / "rtl" / "cay_acl.f",
+    "route": ROOT / "rtl" / "cay_route.f",
+    "route_macros": ROOT / "rtl" / "cay_route.f",
 }
+MACRO_BUILDS = {"macros", "route_macros"}
 
 # The top-level testbench is built once per build with line and cover point
 # counters, so that its tests also give the coverage figures. The wrappers
 # testbench adds the directed FIFO cases that the top cannot reach.
-COVERAGE_TOPS = {"cay_acl_tb", "cay_wrappers_tb"}
+COVERAGE_TOPS = {"cay_acl_tb", "cay_wrappers_tb", "cay_route_tb"}
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 # Testbenches whose C++ takes minutes, started first and given more cores,
 # and the time expected for any other build
-HEAVY_TOPS = {"cay_acl_tb"}
+HEAVY_TOPS = {"cay_acl_tb", "cay_route_tb"}
 UNIT_BUILD_TIME = 120
 
 # Leave out Verilator's gate optimization for the top-level testbench. Its
@@ -231,7 +234,7 @@ def build_command(build_name, top, coverage):
         command += COVERAGE_FLAGS
     if top in NO_GATE_TOPS:
         command.append("-fno-gate")
-    if build_name == "macros":
+    if build_name in MACRO_BUILDS:
         command += ["+define+CAY_USE_MACROS", *[relative(p) for p in sorted(MACRO_DIR.glob("*.sv"))]]
     command += ["-F", relative(TB_DIR / f"{top}.f")]
     return command
