@@ -28,8 +28,20 @@ BUILD_ARGS_default := -F $(RTL_LIST)
 BUILD_ARGS_min := -F $(RTL_LIST_MIN)
 BUILD_ARGS_small := -F $(RTL_LIST_SMALL)
 BUILD_ARGS_macros := -F $(RTL_LIST) +define+CAY_USE_MACROS $(MACRO_MODELS)
-LINT_BUILDS := default min small macros
-ELAB_BUILDS := default min small
+LINT_BUILDS := default min small macros route route_macros
+ELAB_BUILDS := default min small route
+
+# Route lookup builds, with their own top and waivers
+ROUTE_TOP := cay_route
+ROUTE_LIST := rtl/cay_route.f
+BUILD_ARGS_route := -F $(ROUTE_LIST)
+BUILD_ARGS_route_macros := -F $(ROUTE_LIST) +define+CAY_USE_MACROS $(MACRO_MODELS)
+TOP_route := $(ROUTE_TOP)
+TOP_route_macros := $(ROUTE_TOP)
+WAIVERS_route := rtl/cay_route_waivers.vlt
+WAIVERS_route_macros := $(WAIVERS_route)
+build_top = $(or $(TOP_$(1)),$(TOP))
+build_waivers = $(or $(WAIVERS_$(1)),$(WAIVERS))
 
 # Builds that leave out one option. They stay out of make lint and make elab,
 # because each costs about two minutes of CPU time there, and can be checked
@@ -58,7 +70,7 @@ help:
 	@echo "make pnr-<module>  the layout of one unit"
 	@echo "make gate    gate-level reset check (Icarus) and top-level test (Verilator) of the small build"
 
-lint: $(addprefix lint-,$(LINT_BUILDS)) lint-header
+lint: $(addprefix lint-,$(LINT_BUILDS)) lint-header lint-route-header
 	@echo "lint passed"
 
 # Compile the register header, then compare its offsets with the register map
@@ -83,16 +95,16 @@ lint-header:
 
 lint-%:
 	@echo "== lint $*"
-	verilator --lint-only -Wall $(WAIVERS) $(BUILD_ARGS_$*) --top-module $(TOP)
-	slang -q -Werror $(BUILD_ARGS_$*) --top $(TOP)
+	verilator --lint-only -Wall $(call build_waivers,$*) $(BUILD_ARGS_$*) --top-module $(call build_top,$*)
+	slang -q -Werror $(BUILD_ARGS_$*) --top $(call build_top,$*)
 
 # Read the macros as black boxes, so that every wrapper is elaborated as
 # synthesis sees it and no memory is left to infer. read_slang ties a variable
 # that is never assigned to x, so slang itself looks for those first.
 ELAB_SCRIPT = read_slang -D SYNTHESIS -D CAY_USE_MACROS --keep-hierarchy \
 	$(BUILD_ARGS_$(1)) $(MACRO_MODELS) $(addprefix --blackboxed-module ,$(MACRO_NAMES)) \
-	--top $(TOP); \
-	hierarchy -check -top $(TOP); \
+	--top $(call build_top,$(1)); \
+	hierarchy -check -top $(call build_top,$(1)); \
 	proc; \
 	tee -q -o $(BUILD)/elab/$(1)_latches.txt select -list t:$$dlatch t:$$adlatch t:$$dlatchsr %u %u; \
 	select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr %u %u cay_clock_gate*/* %d; \
@@ -107,7 +119,7 @@ elab-%:
 	@mkdir -p $(BUILD)/elab
 	@echo "== elab $*"
 	slang -q -Wunassigned-variable -Werror -DSYNTHESIS -DCAY_USE_MACROS $(BUILD_ARGS_$*) \
-	  $(MACRO_MODELS) --top $(TOP)
+	  $(MACRO_MODELS) --top $(call build_top,$*)
 	yosys -q -l $(BUILD)/elab/$*.log -p '$(call ELAB_SCRIPT,$*)' > /dev/null || \
 	  { grep -iE "error|warning|problem" $(BUILD)/elab/$*.log | tail -30; \
 	    echo "elab $* failed, log $(BUILD)/elab/$*.log"; exit 1; }

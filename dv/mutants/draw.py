@@ -8,11 +8,16 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
-TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+TABLES = {
+    "acl": ROOT / "dv" / "mutants" / "mutants.tsv",
+    "route": ROOT / "dv" / "mutants" / "route_mutants.tsv",
+}
+PREFIXES = {"acl": "M", "route": "R"}
 HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\n"
 
 # Units, their files and the test that must catch their faults
-UNITS = {
+BLOCK_UNITS = {}
+BLOCK_UNITS["acl"] = {
     "frontend": (["cay_key_frontend.sv", "cay_port_range.sv"], "frontend_unit"),
     "trie": (["cay_label_trie.sv", "cay_trie_stage.sv", "cay_trie_decode.sv", "cay_trie_rank.sv",
               "cay_trie_root.sv", "cay_trie_result.sv"], "trie_unit"),
@@ -20,6 +25,13 @@ UNITS = {
                "cay_priority_encoder.sv", "cay_counters.sv"], "match_unit"),
     "engine": (["cay_update_engine.sv"], "engine_unit"),
     "window": (["cay_reg_window.sv"], "acl_reg_access"),
+}
+BLOCK_UNITS["route"] = {
+    "route_frontend": (["cay_route_frontend.sv"], "route_basic"),
+    "route_level": (["cay_route_level.sv", "cay_route_match.sv"], "level_unit_upper"),
+    "route_result": (["cay_route_result.sv"], "route_basic"),
+    "route_engine": (["cay_route_engine.sv", "cay_route_form_check.sv"], "route_cmd_errors"),
+    "route_window": (["cay_route_window.sv"], "route_axi_random"),
 }
 
 # Fault operators, tried in this order on a drawn line
@@ -60,11 +72,13 @@ def mutate(text):
 
 
 # List the lines a fault can be put on
-def candidates():
+def candidates(units):
     rows = []
-    for unit, (files, test) in UNITS.items():
+    for unit, (files, test) in units.items():
         for name in files:
             path = ROOT / "rtl" / name
+            if not path.is_file():
+                continue
             for number, text in enumerate(path.read_text().splitlines(), 1):
                 code = text.split("//")[0].rstrip()
                 if not code.strip() or SKIP.match(code) or NOISE.search(code):
@@ -92,11 +106,14 @@ def main():
     parser = argparse.ArgumentParser(description="Draw RTL lines for mutants and add them to the table")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="cayuga")
+    parser.add_argument("--block", choices=sorted(TABLES), default="acl")
     args = parser.parse_args()
+    table_path = TABLES[args.block]
+    prefix = PREFIXES[args.block]
 
-    existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
+    existing = table_path.read_text().splitlines()[1:] if table_path.exists() else []
     taken = {(row.split("\t")[2], row.split("\t")[5]) for row in existing}
-    rows = [row for row in candidates() if (row[1], row[4]) not in taken]
+    rows = [row for row in candidates(BLOCK_UNITS[args.block]) if (row[1], row[4]) not in taken]
     keyed = {f"{index:05d}": row for index, row in enumerate(rows)}
     control = [key for key, row in keyed.items() if row[3] == "control"]
     data = [key for key, row in keyed.items() if row[3] == "data"]
@@ -105,15 +122,15 @@ def main():
 
     # Number new rows after the highest id, because a row that left keeps its id retired
     next_id = max((int(row.split("\t")[0][1:]) for row in existing), default=0) + 1
-    with TABLE.open("a" if existing else "w") as table:
+    with table_path.open("a" if existing else "w") as table:
         if not existing:
             table.write(HEADER)
         for key in sorted(picked, key=lambda item: (keyed[item][1], keyed[item][2])):
             unit, name, number, kind, old, new, test = keyed[key]
-            table.write(f"M{next_id:02d}\t{unit}\t{name}\t{number}\t{kind}\t{old}\t{new}\t{test}\n")
-            print(f"M{next_id:02d} {unit:8s} {name}:{number} [{kind}] {old}  ->  {new}")
+            table.write(f"{prefix}{next_id:02d}\t{unit}\t{name}\t{number}\t{kind}\t{old}\t{new}\t{test}\n")
+            print(f"{prefix}{next_id:02d} {unit:8s} {name}:{number} [{kind}] {old}  ->  {new}")
             next_id += 1
-    print(f"{len(picked)} rows added to {TABLE.relative_to(ROOT)}")
+    print(f"{len(picked)} rows added to {table_path.relative_to(ROOT)}")
 
 
 if __name__ == "__main__":

@@ -29,8 +29,8 @@ SKIPPED = ("mutants", "__pycache__")
 say = run_tests.say
 
 
-def load_table():
-    lines = TABLE.read_text().splitlines()
+def load_table(path=TABLE):
+    lines = path.read_text().splitlines()
     fields = lines[0].split("\t")
     return [dict(zip(fields, line.split("\t"))) for line in lines[1:] if line.strip()]
 
@@ -177,6 +177,8 @@ def main():
     parser = argparse.ArgumentParser(description="Run the mutants of dv/mutants/mutants.tsv")
     parser.add_argument("units", nargs="*", help="units to run (default: all)")
     parser.add_argument("--ids", nargs="*", help="run only these rows")
+    parser.add_argument("--table", type=Path, default=TABLE,
+                        help="mutant table (default: dv/mutants/mutants.tsv)")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
                         help="cores to use (default: all)")
     parser.add_argument("--timeout", type=int,
@@ -185,7 +187,7 @@ def main():
     started = time.monotonic()
     jobs = max(1, args.jobs)
 
-    rows = [row for row in load_table() if not args.units or row["unit"] in args.units]
+    rows = [row for row in load_table(args.table.resolve()) if not args.units or row["unit"] in args.units]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     waivers = load_waivers()
