@@ -180,6 +180,10 @@ module cay_route_result
   assign held = HeldWidth'(queue_count) + HeldWidth'(out_valid_q) + HeldWidth'(done_valid_q);
 
   `CAY_ASSERT(HeldInRange_A, held <= HeldWidth'(ResultQueueDepth))
+
+  logic miss_zero;
+
+  assign miss_zero = (result_o.next_hop == '0) && (result_o.length == '0);
 `endif
 
   // Check walks
@@ -198,9 +202,7 @@ module cay_route_result
   `CAY_ASSERT(ResultKnown_A, result_valid_o |-> !$isunknown(result_o))
   `CAY_ASSERT(ResultHeld_A, result_valid_o && !result_ready_i |=> result_valid_o && $stable
                             (result_o))
-  `CAY_ASSERT(
-      MissFieldsZero_A,
-      result_valid_o && (result_o.status != StatusHit) |-> (result_o.next_hop == '0) && (result_o.length == '0))
+  `CAY_ASSERT(MissFieldsZero_A, result_valid_o && (result_o.status != StatusHit) |-> miss_zero)
   `CAY_ASSERT(CreditOnHandshake_A, credit_o == (result_valid_o && result_ready_i))
   `CAY_ASSERT(ErrorNeedsKey_A, parity_error_o |-> done_valid_q)
 
