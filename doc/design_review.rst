@@ -362,3 +362,88 @@ specification only.
        the head register that keeps the FIFO's read mux out of the engine's
        decode, the planned key ready).
      - ``acl_spec_slot_timing``, ``acl_spec_slot_timing_min``
+
+Route lookup
+------------
+
+The route lookup plan was reviewed in the same way, from the requirements and
+the plan only. RL1 was found in the first draft, and RL2 to RL5 in the plan
+after RL1's fix. The latency steps, the word formats, the macro count, the
+credit loop against the result queue, the key rate with one slot in 64 cycles
+and the capacity shapes were recomputed and found sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RL1
+     - A VRF starts at level 2. Its root V (P = 0) holds 2001:db8:1::/48 to
+       U1 and ::/0 to U0. U0 (P = 0) holds 2001:db8::/32 to route bucket H.
+       U1 (P = 48) holds 2001:db8:1:5::/64 to B5, and its default, the
+       longest covering pivot of the next level, is 2001:db8::/32, so it also
+       points to H. When the host splits H, or unlinks it from U0 and reuses
+       it, keys under 2001:db8:1::/48 outside the /64 reach the rewritten
+       bucket through U1's default and are misrouted.
+     - serious
+     - Every upper-level bucket holds an entry with L = P to its own default
+       child, so every bucket is the payload of exactly one entry and no
+       default points across the tree. Route-level defaults are routes, not
+       pointers. The form check rejects an upper-level bucket whose last
+       valid entry does not have L = P.
+     - ``route_rl1_shared_child`` (split of the route bucket and reuse of a
+       freed bucket under full-rate keys), ``route_form_errors`` (upper
+       bucket without its default child rejected)
+   * - RL2
+     - The engine sends WRITE_BUCKET level 3 index 40 (a link) in cycle t and
+       READ_BUCKET level 3 index 41 in cycle t + 1. The write's marker
+       reaches the level-3 macros about 16 cycles later, when the level's
+       slot register already holds the read, so the link is lost or its data
+       lands in the live bucket 41. A READ_BUCKET of the route level followed
+       by a READ_VRF completes in reverse order, and the host takes the wrong
+       word.
+     - serious
+     - One slot command in flight. The engine loads a slot register and asks
+       for the next slot only after the previous marker has passed its
+       table, so read-back data arrives in command order, with a read-back
+       valid bit.
+     - ``route_slot_back_to_back`` (back-to-back slot commands to one level,
+       READ pairs across levels), and the assertion in ``cay_route_level``
+       and ``cay_route_frontend`` that a slot register never changes under
+       its marker
+   * - RL3
+     - The host streams a new route-level bucket (64 DATA and a
+       WRITE_BUCKET) and then its link. The FIFO fills and DATA 5 is dropped
+       with SLVERR, while the pushes behind it are taken. The staging buffer
+       still holds word 5 of the previous bucket, suffix bits that the form
+       check does not see, so the bucket is written with a wrong prefix and
+       the link makes it live. A dropped unlink lets the reuse write behind
+       it overwrite a live bucket.
+     - serious
+     - FIFO overflow is a command error. The engine halts and discards every
+       later command until the host clears the bit, and the clear empties the
+       FIFO and the staging buffer.
+     - ``route_overflow_mid_data`` (overflow among a bucket's DATA words,
+       nothing behind the drop written, then recovery)
+   * - RL4
+     - One WRITE_BUCKET with a fresh image every 64 cycles cannot be
+       sustained, because a route-level bucket takes 65 AXI writes and an
+       upper-level bucket 129, at one per cycle.
+     - minor
+     - The throughput target counts slot commands, one every 64 cycles. The
+       specification gives the command path's rate, and a staged image can
+       be written again by one command.
+     - ``route_throughput_updates`` (slots to every level, VRF writes and
+       reads)
+   * - RL5
+     - The host rewrites bad bucket X and clears the parity bit in the cycle
+       in which a key hits bad bucket Y. The set wins, but the captured
+       location stays X, so Y is not reported until another key reaches it.
+     - minor
+     - When a set meets a clear, the new error's table and index are
+       captured.
+     - ``route_parity_clear_race`` (parity error in the cycle of the clear)
