@@ -15,9 +15,9 @@ list of entries. Each entry is a prefix, stored as at most 64 bits below the
 bucket's pivot, with a payload. A key reads at most one bucket at each level,
 compares its address with every entry of the bucket and follows the first
 match. At levels 1 to 3 the match names a bucket of the next level, and at the
-route level it gives the next hop. Host software builds and changes the tree. The block stores and
-matches what it is given, and it checks the form of every bucket that it is
-asked to write.
+route level it gives the next hop. Host software builds and changes the tree.
+The block stores and matches what it is given, and it checks the form of every
+bucket that it is asked to write.
 
 The block stands alone. It shares no port, register or state with the ACL
 classifier.
@@ -684,8 +684,8 @@ Split of a full bucket
 ~~~~~~~~~~~~~~~~~~~~~~
 
 #. Choose the new pivot and build two new buckets. One has the new pivot, the
-   routes that move to it and its default route. The other is a copy of the
-   old bucket without those routes, with the new route where it belongs. Write both
+   routes that move to it and its default route. The other is a copy of the old
+   bucket without those routes, with the new route where it belongs. Write both
    into free buckets. No key can reach them yet.
 #. If the parent bucket, one level up, has room for the new pivot's entry,
    rewrite the parent in place with one write. It adds the entry for the new
@@ -693,8 +693,8 @@ Split of a full bucket
    this link walk the old buckets, which are unchanged, and keys after it walk
    the new ones.
 #. If the parent is full, it splits too. Build its new buckets in free places
-   in the same way, each upper-level bucket with its own default child, and
-   go on up until a bucket has room. Write all new buckets bottom-up, then link
+   in the same way, each upper-level bucket with its own default child, and go
+   on up until a bucket has room. Write all new buckets bottom-up, then link
    them with one in-place write of the highest changed bucket. When the VRF's
    start bucket itself splits, build a new start bucket (P = 0) one level up
    and link with one WRITE_VRF that moves the start level up. A VRF that
@@ -808,9 +808,10 @@ Reading back
 ~~~~~~~~~~~~
 
 Each READ overwrites the read-back register when its marker passes the table,
-and READs complete in command order whatever tables they read. To use the data, wait for the READ's write response, then for read-back valid,
-before you read READBACK. Push the next READ only after the data of those
-READBACK reads has returned.
+and READs complete in command order whatever tables they read. To use the data,
+wait for the READ's write response, then for read-back valid, before you read
+READBACK. Push the next READ only after the data of those READBACK reads has
+returned.
 
 Errors
 ------
@@ -848,10 +849,11 @@ Errors
      - none
 
 While a command error bit is set, a command sets only the discarded bit.
-Otherwise the engine checks the opcode, then the index range, then the form,
-so a command sets one bit at most. A command error halts the engine, so that no link write can follow a build
-write or a DATA word that was lost. A command that the engine took from the
-FIFO before the error bit was set can still complete.
+Otherwise the engine checks the opcode, then the index range, then the form, so
+a command sets one bit at most. A command error halts the engine, so that no
+link write can follow a build write or a DATA word that was lost. A command
+that the engine took from the FIFO before the error bit was set can still
+complete.
 
 The parity bit is set by a key whose walk ends with ERROR. PARITY_WHERE takes
 the table and index of the failing read of the first such key while the bit is
@@ -888,12 +890,12 @@ Reset
 
 The block has one clock domain. While ``rst_ni`` is low, ``key_ready_o``,
 ``result_valid_o`` and every AXI ready and valid output are low. Reset clears
-every control register, which includes the credits, the slot state, the
-command FIFO, the staging buffer, the engine and the STATUS, IRQ_ENABLE,
-LOOKUPS, PARITY_COUNT and PARITY_WHERE registers. Keys, results and commands in flight are lost, and
-an AXI transfer taken before the reset gets no response. ``result_o``,
-``bresp``, ``rdata`` and ``rresp`` are undefined while their valid output is
-low.
+every control register, which includes the credits, the slot state, the command
+FIFO, the staging buffer, the engine and the STATUS, IRQ_ENABLE, LOOKUPS,
+PARITY_COUNT and PARITY_WHERE registers. Keys, results and commands in flight
+are lost, and an AXI transfer taken before the reset gets no response.
+``result_o``, ``bresp``, ``rdata`` and ``rresp`` are undefined while their
+valid output is low.
 
 After reset is released, the engine writes every VRF table entry to 0 (not
 valid, even parity), one per cycle for 1,024 cycles, and then sets ENGINE init
@@ -981,8 +983,8 @@ Update protocol model
 The update protocol is model-checked in Murphi, at the smallest size at which a
 key and a change collide. The model holds a walk that reads two levels, writes
 that ride slot markers through it with one slot command in flight, and host
-sequences for insert, split, withdraw, merge and bucket reuse. The model checks that every
-key gets the old or the new route set's answer, that each address switches
-once, that no slot register changes under its marker, and that nothing
+sequences for insert, split, withdraw, merge and bucket reuse. The model checks
+that every key gets the old or the new route set's answer, that each address
+switches once, that no slot register changes under its marker, and that nothing
 deadlocks. Its sizes, what it leaves out and its counterexamples are given in
 the route lookup section of Update protocol models.
