@@ -53,7 +53,7 @@ BUILD_ARGS_no_counters := -F $(RTL_LIST) -GCountersEn=0
 REGS_HEADER := sw/include/cay_acl_regs.h
 REGS_CHECK := dv/tests/cases/cay_acl_regs_check.c
 
-.PHONY: help lint lint-header elab test coverage model formal mutants synth synth-unit pnr gate gate-reset gate-test \
+.PHONY: help lint lint-header lint-route-header elab test coverage model formal mutants synth synth-unit pnr gate gate-reset gate-test \
 	gate-functional clean
 
 help:
@@ -92,6 +92,35 @@ lint-header:
 	diff $(BUILD)/lint/header_codes.txt $(BUILD)/lint/package_codes.txt
 	@echo "register header: $$(wc -l < $(BUILD)/lint/header_offsets.txt) offsets and" \
 	  "$$(wc -l < $(BUILD)/lint/header_codes.txt) codes agree"
+
+ROUTE_REGS_HEADER := sw/include/cay_route_regs.h
+ROUTE_REGS_CHECK := dv/tests/cases/cay_route_regs_check.c
+ROUTE_SPEC := doc/route_interface.rst
+ROUTE_PKG := rtl/cay_route_pkg.sv
+
+# Compile the route register header, then compare its offsets with the register
+# map of the route specification and the package, and its opcodes, table codes
+# and result codes with the package
+lint-route-header:
+	@mkdir -p $(BUILD)/lint
+	@echo "== lint route register header"
+	gcc -std=c99 -Wall -Wextra -Werror -pedantic -fsyntax-only -I $(dir $(ROUTE_REGS_HEADER)) $(ROUTE_REGS_CHECK)
+	sed -nE 's/^#define CAY_ROUTE_([A-Z_]+)_(OFFSET|BASE) +(0x[0-9A-F]+)u$$/\3 \1/p' $(ROUTE_REGS_HEADER) \
+	  > $(BUILD)/lint/route_header_offsets.txt
+	sed -nE '/^   \* - 0x/{s/.*- (0x[0-9A-F]+).*/\1/;N;s/\n +- ([A-Z_]+).*/ \1/p}' $(ROUTE_SPEC) \
+	  > $(BUILD)/lint/route_map_offsets.txt
+	sed -nE 's/^ +localparam logic \[AxiAddrWidth-1:0\] Reg([A-Za-z]+) = 12.h([0-9A-F]+);$$/0x\2 \1/p' $(ROUTE_PKG) \
+	  | sed -E 's/([a-z])([A-Z])/\1_\2/g;s/ ([A-Za-z_]+)$$/ \U\1/;s/_BASE$$//' > $(BUILD)/lint/route_package_offsets.txt
+	sed -nE 's/^#define CAY_ROUTE_((TABLE|OP|RESULT)_[A-Z0-9_]+) +([0-9]+)u$$/\1 \3/p' $(ROUTE_REGS_HEADER) \
+	  | sed -E 's/^RESULT_/STATUS_/;s/([A-Z])([A-Z]*)_?/\1\L\2\E/g' | sort > $(BUILD)/lint/route_header_codes.txt
+	sed -nE 's/^ +((Table|Op|Status)[A-Za-z0-9]+) += [0-9]+.d([0-9]+),?$$/\1 \3/p' $(ROUTE_PKG) \
+	  | sort > $(BUILD)/lint/route_package_codes.txt
+	test -s $(BUILD)/lint/route_header_offsets.txt && test -s $(BUILD)/lint/route_header_codes.txt
+	diff $(BUILD)/lint/route_header_offsets.txt $(BUILD)/lint/route_map_offsets.txt
+	diff $(BUILD)/lint/route_header_offsets.txt $(BUILD)/lint/route_package_offsets.txt
+	diff $(BUILD)/lint/route_header_codes.txt $(BUILD)/lint/route_package_codes.txt
+	@echo "route register header: $$(wc -l < $(BUILD)/lint/route_header_offsets.txt) offsets and" \
+	  "$$(wc -l < $(BUILD)/lint/route_header_codes.txt) codes agree"
 
 lint-%:
 	@echo "== lint $*"
