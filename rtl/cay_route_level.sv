@@ -1,0 +1,567 @@
+// Route bucket level
+
+`include "cay_assert.svh"
+
+module cay_route_level
+  import cay_route_pkg::*;
+#(
+    parameter cay_route_table_e Table        = TableLevel1,
+    parameter int unsigned      Buckets      = Level1Buckets,
+    // The package's own RowWords is the default of the other levels, and the
+    // top names this parameter after it
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned      RowWords     = Level1RowWords,
+    /* verilator lint_on VARHIDDEN */
+    parameter int unsigned      WordBits     = UpperWordBits,
+    parameter int unsigned      Entries      = UpperEntries,
+    parameter int unsigned      NextBuckets  = Level2Buckets,
+    parameter int unsigned      FanoutStages = Level1FanoutStages,
+    parameter int unsigned      MuxStages    = Level1MuxStages
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic test_en_i,
+
+    // Walk records
+    input  cay_route_walk_t walk_i,
+    output cay_route_walk_t walk_o,
+
+    // Slot access
+    input  logic                           slot_load_i,
+    input  cay_route_slot_t                slot_i,
+    input  logic            [WordBits-1:0] slot_data_i,
+    output logic                           slot_done_o,
+    output logic            [WordBits-1:0] read_data_o
+);
+
+  // Smallest radix that reduces the rows to one word in the given stages
+  function automatic int unsigned mux_radix(input int unsigned rows, input int unsigned stages);
+    int unsigned radix;
+    radix = 1;
+    while (radix ** stages < rows) begin
+      radix++;
+    end
+    return radix;
+  endfunction
+
+  // Words left after a number of mux stages
+  function automatic int unsigned mux_nodes(input int unsigned rows, input int unsigned radix,
+                                            input int unsigned stages);
+    return (rows + radix ** stages - 1) / (radix ** stages);
+  endfunction
+
+  // Offset of this level's input record from the accept cycle
+  function automatic int unsigned walk_offset(input cay_route_table_e table_id);
+    case (table_id)
+      TableLevel1: return AtLevel1;
+      TableLevel2: return AtLevel2;
+      TableLevel3: return AtLevel3;
+      default: return AtRoute;
+    endcase
+  endfunction
+
+  // LevelLatency that the package budgets for this level
+  function automatic int unsigned table_latency(input cay_route_table_e table_id);
+    case (table_id)
+      TableLevel1: return LatLevel1;
+      TableLevel2: return LatLevel2;
+      TableLevel3: return LatLevel3;
+      default: return LatRoute;
+    endcase
+  endfunction
+
+  localparam int unsigned Rows = Buckets / RowWords;
+  localparam int unsigned WordAddrWidth = $clog2(RowWords);
+  localparam int unsigned RowIndexWidth = BucketIndexWidth - WordAddrWidth;
+  localparam int unsigned Radix = mux_radix(Rows, MuxStages);
+  localparam int unsigned Groups = mux_nodes(Rows, Radix, 1);
+  localparam int unsigned LevelLatency = level_cycles(FanoutStages, MuxStages);
+  localparam int unsigned RecordDepth = LatAddress + FanoutStages + LatMacro + MuxStages;
+  localparam bit RouteLevel = (Table == TableRoute);
+  localparam cay_route_table_e NextTable = RouteLevel ? TableRoute : cay_route_table_e'(Table + 3'd1);
+  localparam int unsigned LeafWidth = $clog2(Entries);
+  localparam int unsigned Leaves = 1 << LeafWidth;
+
+  // A marker admitted after the slot load reaches this level no earlier
+  // than this many cycles after the load. Older markers still in flight
+  // belong to an earlier command and must not take the new slot.
+  localparam int unsigned ArmCycles = walk_offset(Table);
+  localparam int unsigned ArmWidth = $clog2(ArmCycles + 1);
+
+  // Slot register
+  logic                                                         slot_clk;
+  cay_route_slot_op_e                                           slot_op_q;
+  logic               [BucketIndexWidth-1:0]                    slot_index_q;
+  logic               [        WordBits-1:0]                    slot_data_q;
+  logic                                                         pending_q;
+  logic               [        ArmWidth-1:0]                    arm_count_q;
+  logic                                                         slot_armed;
+  logic                                                         slot_take;
+
+  // Address stage
+  logic                                                         key_read;
+  logic                                                         access;
+  logic               [BucketIndexWidth-1:0]                    access_index;
+  logic               [   RowIndexWidth-1:0]                    access_row;
+  logic               [            Rows-1:0]                    row_enable;
+  logic               [            Rows-1:0]                    row_q;
+  logic               [   WordAddrWidth-1:0]                    word_q;
+  logic                                                         write_q;
+  logic                                                         slot_read_q;
+
+  // Macro access
+  logic               [            Rows-1:0]                    macro_row;
+  logic               [          Groups-1:0]                    macro_write;
+  logic               [          Groups-1:0][WordAddrWidth-1:0] macro_word;
+  logic                                                         access_write;
+  logic                                                         access_slot_read;
+  logic               [            Rows-1:0][     WordBits-1:0] row_data;
+  logic               [            Rows-1:0]                    read_row_q;
+  logic                                                         write_done_q;
+  logic                                                         read_done;
+
+  // Compare stage
+  logic               [        WordBits-1:0]                    word;
+  logic                                                         word_valid;
+  cay_route_walk_t                                              record;
+  logic                                                         compare_read;
+  logic               [         Entries-1:0]                    match;
+  logic                                                         parity_error;
+  logic                                                         compare_clk;
+  cay_route_walk_t                                              record_q;
+  logic                                                         select_read_q;
+  logic               [         Entries-1:0]                    match_q;
+  logic                                                         parity_error_q;
+  logic               [         Entries-1:0][  LengthWidth-1:0] length_q;
+  logic               [         Entries-1:0][ PayloadWidth-1:0] payload_q;
+
+  // Select stage
+  logic                                                         found;
+  logic               [     LengthWidth-1:0]                    found_length;
+  logic               [    PayloadWidth-1:0]                    found_payload;
+  cay_route_walk_t                                              walk_d;
+
+  // Load the slot register only with a command
+  cay_clock_gate u_slot_gate (
+      .clk_i    (clk_i),
+      .en_i     (slot_load_i),
+      .test_en_i(test_en_i),
+      .clk_o    (slot_clk)
+  );
+
+  always_ff @(posedge slot_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_op_q    <= SlotNone;
+      slot_index_q <= '0;
+    end else begin
+      slot_op_q    <= slot_i.op;
+      slot_index_q <= slot_i.index;
+    end
+  end
+
+  always_ff @(posedge slot_clk) begin
+    slot_data_q <= slot_data_i;
+  end
+
+  // Hold the slot until a marker admitted after the load takes it
+  assign slot_armed = (arm_count_q == ArmWidth'(ArmCycles));
+  assign slot_take  = walk_i.slot && pending_q && slot_armed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q   <= 1'b0;
+      arm_count_q <= ArmWidth'(ArmCycles);
+    end else if (slot_load_i) begin
+      pending_q   <= 1'b1;
+      arm_count_q <= '0;
+    end else begin
+      if (slot_take) begin
+        pending_q <= 1'b0;
+      end
+      if (!slot_armed) begin
+        arm_count_q <= arm_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Address the bucket of a key that reads this level, or the slot's
+  assign key_read = walk_i.key && !walk_i.done && (walk_i.target == Table);
+  assign access = key_read || slot_take;
+  assign access_index = slot_take ? slot_index_q : walk_i.index;
+  assign access_row = access_index[BucketIndexWidth-1:WordAddrWidth];
+
+  for (genvar r = 0; r < Rows; r++) begin : gen_row_enable
+    assign row_enable[r] = access && (access_row == RowIndexWidth'(r));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_q       <= '0;
+      word_q      <= '0;
+      write_q     <= 1'b0;
+      slot_read_q <= 1'b0;
+    end else begin
+      row_q       <= row_enable;
+      word_q      <= access_index[WordAddrWidth-1:0];
+      write_q     <= slot_take && (slot_op_q == SlotWrite);
+      slot_read_q <= slot_take && (slot_op_q == SlotRead);
+    end
+  end
+
+  // Fan the address out to the row groups
+  if (FanoutStages == 0) begin : gen_no_fanout
+    assign macro_row   = row_q;
+    assign macro_write = {Groups{write_q}};
+    assign macro_word  = {Groups{word_q}};
+  end else begin : gen_fanout
+    // Keep one copy per group, or synthesis merges them back into one
+    (* keep *) logic [FanoutStages-1:0][Rows-1:0] row_fan_q;
+    (* keep *) logic [FanoutStages-1:0][Groups-1:0] write_fan_q;
+    (* keep *) logic [FanoutStages-1:0][Groups-1:0][WordAddrWidth-1:0] word_fan_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        row_fan_q   <= '0;
+        write_fan_q <= '0;
+        word_fan_q  <= '0;
+      end else begin
+        row_fan_q[0]   <= row_q;
+        write_fan_q[0] <= {Groups{write_q}};
+        word_fan_q[0]  <= {Groups{word_q}};
+        for (int unsigned f = 1; f < FanoutStages; f++) begin
+          row_fan_q[f]   <= row_fan_q[f-1];
+          write_fan_q[f] <= write_fan_q[f-1];
+          word_fan_q[f]  <= word_fan_q[f-1];
+        end
+      end
+    end
+
+    assign macro_row   = row_fan_q[FanoutStages-1];
+    assign macro_write = write_fan_q[FanoutStages-1];
+    assign macro_word  = word_fan_q[FanoutStages-1];
+  end
+
+  // Carry the slot flags to the access point
+  cay_delay_line #(
+      .Width(2),
+      .Depth(FanoutStages)
+  ) u_slot_flags (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({write_q, slot_read_q}),
+      .data_o({access_write, access_slot_read})
+  );
+
+  // Bucket memory, one row of macros per RowWords buckets
+  for (genvar r = 0; r < Rows; r++) begin : gen_row
+    cay_sram_sp #(
+        .Words(RowWords),
+        .Width(WordBits)
+    ) u_sram (
+        .clk_i  (clk_i),
+        .ce_i   (macro_row[r]),
+        .we_i   (macro_write[r/Radix]),
+        .addr_i (macro_word[r/Radix]),
+        .wdata_i(slot_data_q),
+        .rdata_o(row_data[r])
+    );
+  end
+
+  // Remember the rows read, because a row not read holds stale or undefined data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_done_q <= 1'b0;
+    end else begin
+      write_done_q <= access_write;
+    end
+  end
+
+  for (genvar r = 0; r < Rows; r++) begin : gen_read_row
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_row_q[r] <= 1'b0;
+      end else begin
+        read_row_q[r] <= macro_row[r] && !macro_write[r/Radix];
+      end
+    end
+  end
+
+  // Reduce the rows by Radix in every mux stage, loading only the word read
+  for (genvar s = 0; s < MuxStages; s++) begin : gen_mux
+    localparam int unsigned Inputs = mux_nodes(Rows, Radix, s);
+    localparam int unsigned Outputs = mux_nodes(Rows, Radix, s + 1);
+
+    logic [ Inputs-1:0]               select;
+    logic [ Inputs-1:0][WordBits-1:0] data;
+    logic [Outputs-1:0]               select_q;
+    logic [Outputs-1:0][WordBits-1:0] data_q;
+
+    if (s == 0) begin : gen_from_rows
+      assign select = read_row_q;
+      assign data   = row_data;
+    end else begin : gen_from_stage
+      assign select = gen_mux[s-1].select_q;
+      assign data   = gen_mux[s-1].data_q;
+    end
+
+    for (genvar o = 0; o < Outputs; o++) begin : gen_node
+      localparam int unsigned First = o * Radix;
+      localparam int unsigned Count = (First + Radix <= Inputs) ? Radix : Inputs - First;
+
+      logic                node_clk;
+      logic                enable;
+      logic [WordBits-1:0] muxed;
+      logic [WordBits-1:0] node_word_q;
+
+      assign enable = |select[First+:Count];
+
+      if (Count == 1) begin : gen_pass
+        assign muxed = data[First];
+      end else begin : gen_select
+        always_comb begin
+          muxed = '0;
+          for (int unsigned i = 0; i < Count; i++) begin
+            muxed = muxed | (data[First+i] & {WordBits{select[First+i]}});
+          end
+        end
+      end
+
+      cay_clock_gate u_gate (
+          .clk_i    (clk_i),
+          .en_i     (enable),
+          .test_en_i(test_en_i),
+          .clk_o    (node_clk)
+      );
+
+      always_ff @(posedge node_clk) begin
+        node_word_q <= muxed;
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          select_q[o] <= 1'b0;
+        end else begin
+          select_q[o] <= enable;
+        end
+      end
+
+      assign data_q[o] = node_word_q;
+    end
+  end
+
+  assign word       = gen_mux[MuxStages-1].data_q[0];
+  assign word_valid = gen_mux[MuxStages-1].select_q[0];
+
+  // Return a slot read as it leaves the row mux
+  cay_delay_line #(
+      .Width(1),
+      .Depth(LatMacro + MuxStages)
+  ) u_read_done (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(access_slot_read),
+      .data_o(read_done)
+  );
+
+  assign slot_done_o = write_done_q || read_done;
+  assign read_data_o = word;
+
+  // Delay the record to the compare stage
+  cay_delay_line #(
+      .Width($bits(cay_route_walk_t)),
+      .Depth(RecordDepth)
+  ) u_record (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(walk_i),
+      .data_o(record)
+  );
+
+  assign compare_read = record.key && !record.done && (record.target == Table);
+
+  // Compare the key with every entry and check parity
+  cay_route_match #(
+      .WordBits(WordBits),
+      .Entries (Entries)
+  ) u_match (
+      .word_i        (word),
+      .addr_i        (record.addr),
+      .match_o       (match),
+      .parity_error_o(parity_error)
+  );
+
+  cay_clock_gate u_compare_gate (
+      .clk_i    (clk_i),
+      .en_i     (compare_read),
+      .test_en_i(test_en_i),
+      .clk_o    (compare_clk)
+  );
+
+  always_ff @(posedge compare_clk) begin
+    match_q        <= match;
+    parity_error_q <= parity_error;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      length_q[e]  <= word[EntryBits*e+PayloadWidth+SuffixWidth+:LengthWidth];
+      payload_q[e] <= word[EntryBits*e+:PayloadWidth];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_q      <= '0;
+      select_read_q <= 1'b0;
+    end else begin
+      record_q      <= record;
+      select_read_q <= compare_read;
+    end
+  end
+
+  // Take the first matching entry, reducing pairs with the lower one winning
+  for (genvar l = 0; l <= LeafWidth; l++) begin : gen_first
+    localparam int unsigned Nodes = Leaves >> l;
+
+    logic [Nodes-1:0]                   any;
+    logic [Nodes-1:0][ LengthWidth-1:0] length;
+    logic [Nodes-1:0][PayloadWidth-1:0] payload;
+
+    if (l == 0) begin : gen_leaf
+      for (genvar n = 0; n < Nodes; n++) begin : gen_entry
+        if (n < Entries) begin : gen_present
+          assign any[n]     = match_q[n];
+          assign length[n]  = length_q[n];
+          assign payload[n] = payload_q[n];
+        end else begin : gen_absent
+          assign any[n]     = 1'b0;
+          assign length[n]  = '0;
+          assign payload[n] = '0;
+        end
+      end
+    end else begin : gen_node
+      for (genvar n = 0; n < Nodes; n++) begin : gen_pair
+        logic low;
+
+        assign low        = gen_first[l-1].any[2*n];
+        assign any[n]     = low || gen_first[l-1].any[2*n+1];
+        assign length[n]  = low ? gen_first[l-1].length[2*n] : gen_first[l-1].length[2*n+1];
+        assign payload[n] = low ? gen_first[l-1].payload[2*n] : gen_first[l-1].payload[2*n+1];
+      end
+    end
+  end
+
+  assign found         = gen_first[LeafWidth].any[0];
+  assign found_length  = gen_first[LeafWidth].length[0];
+  assign found_payload = gen_first[LeafWidth].payload[0];
+
+  // End the walk on a parity error or a miss, else follow the entry
+  always_comb begin
+    walk_d = record_q;
+    if (select_read_q) begin
+      if (parity_error_q) begin
+        walk_d.done   = 1'b1;
+        walk_d.status = StatusError;
+      end else if (!found) begin
+        walk_d.done   = 1'b1;
+        walk_d.status = StatusNoRoute;
+      end else if (RouteLevel) begin
+        walk_d.done     = 1'b1;
+        walk_d.status   = StatusHit;
+        walk_d.next_hop = found_payload;
+        walk_d.length   = found_length;
+      end else begin
+        walk_d.target = NextTable;
+        walk_d.index  = found_payload[BucketIndexWidth-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_o <= '0;
+    end else begin
+      walk_o <= walk_d;
+    end
+  end
+
+  // An upper level uses only the index bits of a payload
+  logic unused_payload;
+  assign unused_payload = ^found_payload;
+
+  // Check the build
+  `CAY_ASSERT_INIT(LatencyBudget_A, LevelLatency == table_latency(Table))
+  `CAY_ASSERT_INIT(RecordDepth_A, RecordDepth + LatCompare + LatSelect == LevelLatency)
+  `CAY_ASSERT_INIT(
+      RowsValid_A,
+      (Rows >= 1) && (Rows * RowWords == Buckets) && (RowWords == (1 << WordAddrWidth)))
+  `CAY_ASSERT_INIT(IndexFits_A,
+                   (Buckets <= (1 << BucketIndexWidth)) && (NextBuckets <= (1 << BucketIndexWidth)))
+  `CAY_ASSERT_INIT(MuxReduces_A, (MuxStages >= 1) && (mux_nodes(Rows, Radix, MuxStages) == 1))
+  `CAY_ASSERT_INIT(WordFits_A,
+                   EntryBits * Entries + LengthWidth <= WordBits - WordBits / ParityGroupBits)
+
+  // Check the records
+  `CAY_ASSERT(KeyOrSlot_A, !(walk_i.key && walk_i.slot))
+  `CAY_ASSERT(TargetKnown_A, walk_i.key && !walk_i.done |-> walk_i.target != TableVrf)
+  if (Table != TableLevel1) begin : gen_target_check
+    `CAY_ASSERT(TargetAhead_A, walk_i.key && !walk_i.done |-> walk_i.target >= Table)
+  end
+  `CAY_ASSERT(KeyIndexInRange_A, key_read |-> 32'(walk_i.index) < Buckets)
+  `CAY_ASSERT(LatencyFixed_A, $past(rst_ni, 1) && $past(rst_ni, LevelLatency)
+                              |-> (walk_o.key == $past(walk_i.key, LevelLatency)
+                              ) && (walk_o.slot == $past(walk_i.slot, LevelLatency)
+                              ) && (walk_o.tag == $past(walk_i.tag, LevelLatency)))
+  `CAY_ASSERT(PassUnchanged_A, $past(rst_ni, 1) && $past(rst_ni, LevelLatency) && !$past
+                               (key_read, LevelLatency) |-> walk_o == $past(walk_i, LevelLatency))
+  if (!RouteLevel) begin : gen_upper_checks
+    `CAY_ASSERT(PayloadInRange_A,
+                select_read_q && !parity_error_q && found |-> 32'(found_payload) < NextBuckets)
+    `CAY_COVER(UpperMiss_C, select_read_q && !parity_error_q && !found)
+  end
+  `CAY_ASSERT_KNOWN(WalkKnown_A, walk_o)
+  `CAY_ASSERT_KNOWN(SlotDoneKnown_A, slot_done_o)
+
+  // Check the memory access
+  `CAY_ASSERT(OneRowEnabled_A, $onehot0(macro_row))
+  `CAY_ASSERT(OneAccess_A, $onehot0(row_enable) && !(key_read && slot_take))
+  `CAY_ASSERT(WordReadForCompare_A, compare_read |-> word_valid)
+  `CAY_ASSERT(ReadOnlyWhenAsked_A, word_valid |-> compare_read || read_done)
+  `CAY_ASSERT(WriteOnlyForSlot_A, (|macro_write) |-> access_write)
+
+  // Check the slot protocol
+  `CAY_ASSERT(LoadHasOperation_A,
+              slot_load_i |-> (slot_i.op == SlotWrite) || (slot_i.op == SlotRead))
+  `CAY_ASSERT(SlotIndexInRange_A, pending_q |-> 32'(slot_index_q) < Buckets)
+  `CAY_ASSERT(MarkerTakesSlot_A, slot_take |=> !pending_q && (write_q || slot_read_q))
+  `CAY_ASSERT(PendingClearsByMarker_A, $fell(pending_q) |-> $past(slot_take))
+  `CAY_ASSERT(AccessFromMarker_A, access_write || access_slot_read |-> $past
+                                  (slot_take, LatAddress + FanoutStages))
+
+`ifndef SYNTHESIS
+  logic slot_busy_q;
+
+  // Follow each slot command from its load to its done pulse
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q <= 1'b0;
+    end else if (slot_load_i) begin
+      slot_busy_q <= 1'b1;
+    end else if (slot_done_o) begin
+      slot_busy_q <= 1'b0;
+    end
+  end
+
+  `CAY_ASSERT(LoadWhenIdle_A, slot_load_i |-> !slot_busy_q || slot_done_o)
+  `CAY_ASSERT(DoneOncePerLoad_A, slot_done_o |-> slot_busy_q && !pending_q)
+  `CAY_ASSERT(SlotHeldUnderMarker_A, slot_busy_q && !slot_done_o && !test_en_i |=> $stable
+                                     ({slot_op_q, slot_index_q, slot_data_q}))
+  `CAY_ASSERT(AccessOnlyWhenBusy_A, access_write || access_slot_read |-> slot_busy_q)
+`endif
+
+  `CAY_COVER(KeyHit_C, select_read_q && !parity_error_q && found)
+  `CAY_COVER(KeyMiss_C, select_read_q && !parity_error_q && !found)
+  `CAY_COVER(KeyParityError_C, select_read_q && parity_error_q)
+  `CAY_COVER(SlotWrite_C, access_write)
+  `CAY_COVER(SlotRead_C, access_slot_read)
+  `CAY_COVER(OldMarkerPassed_C, walk_i.slot && pending_q && !slot_armed)
+  `CAY_COVER(BackToBackReads_C, key_read && $past(key_read))
+
+endmodule
