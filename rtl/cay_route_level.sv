@@ -505,12 +505,6 @@ module cay_route_level
     `CAY_ASSERT(TargetAhead_A, walk_i.key && !walk_i.done |-> walk_i.target >= Table)
   end
   `CAY_ASSERT(KeyIndexInRange_A, key_read |-> 32'(walk_i.index) < Buckets)
-  `CAY_ASSERT(LatencyFixed_A, $past(rst_ni, 1) && $past(rst_ni, LevelLatency)
-                              |-> (walk_o.key == $past(walk_i.key, LevelLatency)
-                              ) && (walk_o.slot == $past(walk_i.slot, LevelLatency)
-                              ) && (walk_o.tag == $past(walk_i.tag, LevelLatency)))
-  `CAY_ASSERT(PassUnchanged_A, $past(rst_ni, 1) && $past(rst_ni, LevelLatency) && !$past
-                               (key_read, LevelLatency) |-> walk_o == $past(walk_i, LevelLatency))
   if (!RouteLevel) begin : gen_upper_checks
     `CAY_ASSERT(PayloadInRange_A,
                 select_read_q && !parity_error_q && found |-> 32'(found_payload) < NextBuckets)
@@ -536,7 +530,28 @@ module cay_route_level
                                   (slot_take, LatAddress + FanoutStages))
 
 `ifndef SYNTHESIS
-  logic slot_busy_q;
+  localparam int unsigned SettleWidth = $clog2(LevelLatency + 1);
+
+  logic                   slot_busy_q;
+  logic [SettleWidth-1:0] settle_q;
+  logic                   settled;
+
+  // Count the cycles since reset until every output record has an input
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (!settled) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  assign settled = (settle_q == SettleWidth'(LevelLatency));
+
+  `CAY_ASSERT(LatencyFixed_A, settled |-> (walk_o.key == $past(walk_i.key, LevelLatency)
+                              ) && (walk_o.slot == $past(walk_i.slot, LevelLatency)
+                              ) && (walk_o.tag == $past(walk_i.tag, LevelLatency)))
+  `CAY_ASSERT(PassUnchanged_A, settled && !$past(key_read, LevelLatency) |-> walk_o == $past
+                               (walk_i, LevelLatency))
 
   // Follow each slot command from its load to its done pulse
   always_ff @(posedge clk_i or negedge rst_ni) begin
