@@ -133,7 +133,7 @@ module cay_route
   cay_route_level #(
       .Table       (TableLevel2),
       .Buckets     (Level2Buckets),
-      .RowWords    (RowWords),
+      .RowWords    (MacroRowWords),
       .WordBits    (UpperWordBits),
       .Entries     (UpperEntries),
       .NextBuckets (Level3Buckets),
@@ -155,7 +155,7 @@ module cay_route
   cay_route_level #(
       .Table       (TableLevel3),
       .Buckets     (Level3Buckets),
-      .RowWords    (RowWords),
+      .RowWords    (MacroRowWords),
       .WordBits    (UpperWordBits),
       .Entries     (UpperEntries),
       .NextBuckets (RouteBuckets),
@@ -177,7 +177,7 @@ module cay_route
   cay_route_level #(
       .Table       (TableRoute),
       .Buckets     (RouteBuckets),
-      .RowWords    (RowWords),
+      .RowWords    (MacroRowWords),
       .WordBits    (RouteWordBits),
       .Entries     (RouteEntries),
       .NextBuckets (RouteBuckets),

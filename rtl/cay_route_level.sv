@@ -7,11 +7,7 @@ module cay_route_level
 #(
     parameter cay_route_table_e Table        = TableLevel1,
     parameter int unsigned      Buckets      = Level1Buckets,
-    // The package's own RowWords is the default of the other levels, and the
-    // top names this parameter after it
-    /* verilator lint_off VARHIDDEN */
     parameter int unsigned      RowWords     = Level1RowWords,
-    /* verilator lint_on VARHIDDEN */
     parameter int unsigned      WordBits     = UpperWordBits,
     parameter int unsigned      Entries      = UpperEntries,
     parameter int unsigned      NextBuckets  = Level2Buckets,

@@ -21,7 +21,7 @@ package cay_route_pkg;
   localparam int unsigned Level3Buckets = 1024;
   localparam int unsigned RouteBuckets = 20480;
   localparam int unsigned Level1RowWords = 64;
-  localparam int unsigned RowWords = 256;
+  localparam int unsigned MacroRowWords = 256;
   localparam int unsigned UpperWordBits = 4096;
   localparam int unsigned RouteWordBits = 2048;
   localparam int unsigned UpperEntries = 46;
