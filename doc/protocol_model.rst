@@ -264,3 +264,187 @@ ports cannot show it.
      - Not checkable at the ports, because the hold is internal. The top-level
        assertion ``SlotHeldStable_A`` in every top-level test and
        ``BusStableWhileHeld_P`` of ``make formal`` check it
+
+Route update model
+------------------
+
+The route lookup changes its tables by slot commands that ride the key
+pipeline. ``dv/model/cay_route_update.m`` follows keys and slot markers
+through a walk that reads the VRF table, one upper level and the route level,
+one clock per rule, while the engine runs one of the host sequences below. The
+inputs of each cycle are free: whether a key arrives, its address and VRF, and
+whether the next command is ready. ``make model`` runs it after the classifier
+models, in the same way.
+
+A key or marker admitted in cycle *a* reads or writes the VRF table in cycle
+*a* + 2, the upper level in *a* + 3 and the route level in *a* + 4. The engine
+loads the target's slot register in cycle *n*, requests the slot in *n* + 1,
+and the front end sends the marker in place of a key in *n* + 2. The engine
+loads the next command at the earliest in the cycle after the marker has
+written its table.
+
+=====================  ==========================================================
+Part                   Size in the model
+=====================  ==========================================================
+Addresses              3 bits, keys to 4 points (000, 100, 110 and 111)
+Routes                 prefixes /0 to /3, next hops 1 to 7
+VRF table              1 entry (2 for the shared-child runs)
+Upper level            2 buckets of 3 entries
+Route level            4 buckets of 2 entries
+Pipeline               4 places, each a bubble, a key or a slot marker
+=====================  ==========================================================
+
+A bucket holds its pivot length and its entries, and the walk matches them by
+the rule of the specification, comparing address bits from the pivot to the
+entry length. Free buckets hold no entries, so a key that reaches one gets
+NO_ROUTE. The expected answers never come from the buckets. The model keeps
+the raw route set of every VRF and looks each key's address up in it.
+
+Each run starts from one of these trees and host sequences. A change is one
+route set replacing another, and its window runs from its first slot cycle to
+its last.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Sequence
+     - Writes in order
+   * - Insert with room
+     - 11/2 is added to the route bucket of 1/1 by one rewrite.
+   * - Split
+     - 10/2 does not fit. Two new route buckets (pivots 11/2 and 10/2) are
+       written into free places, then the upper bucket is rewritten to point
+       at them, which frees the old bucket.
+   * - Split at the top
+     - The VRF starts at a full route bucket. The new route bucket and a new
+       upper bucket are written, and the VRF write links them. A later
+       rewrite removes the moved route from the old bucket.
+   * - Withdraw and merge
+     - 11/2 is withdrawn. The merged bucket is written into a free place and
+       one upper write unlinks both old buckets. The next change reuses the
+       freed default child at once for 0/1 and links it.
+   * - Next-hop change
+     - 1/1 changes next hop in its own bucket and as the default route of the
+       bucket below it.
+   * - Short route
+     - 1/1 is added above two route buckets. Their defaults are rewritten
+       first, then the bucket that holds the route.
+   * - VRF life
+     - A VRF is created at the route level, replaced by a tree that starts at
+       the upper level, and removed.
+   * - Two VRFs
+     - The withdraw and merge above, with a second VRF that starts at its own
+       route bucket.
+
+The model reports an error when:
+
+* a key's answer differs from the answer of the old and of the new route set
+  of the change in flight, or from the route set at its admission when it
+  arrives outside a change,
+* an address answers from the old route set after it has answered from the
+  new one within a change,
+* a slot register is loaded again before its marker has written it,
+* some reachable state cannot lead to the end of the host sequence with the
+  engine idle (liveness, which also covers deadlock).
+
+The model leaves out data widths, the suffix window (entries store their whole
+prefix), parity and parity errors, command errors and the flush, the command
+FIFO and DATA staging, READ commands and read-back, AXI timing, credits and the
+result queue, sink backpressure, the skid buffer, reset and the VRF clear, and
+every level but one upper level. The real offsets are longer than four cycles.
+A pipeline of four places keeps the liveness proof within the time limit, and
+it is long enough for keys to sit between every pair of tables when a marker
+passes.
+
+Route results
+~~~~~~~~~~~~~
+
+The figures are those that ``make model`` prints. The runs that break a rule
+search on one thread, so that their traces are the shortest.
+
+===========================  ==============  =============================
+Run                          States          Run time
+===========================  ==============  =============================
+``route``                    73,001          12 s, mostly the liveness
+                                             proof
+``route_two_vrfs``           96,957          32 s
+``route_rl1_shared_child``   80,919          counterexample in 12 s
+``route_slot_back_to_back``  926             counterexample in under 1 s
+``route_link_before_child``  22,250          counterexample in 1 s
+``route_slot_marker_target`` 76,501          counterexample in 16 s
+===========================  ==============  =============================
+
+The whole ``make model`` run, classifier models included, took 4 min 44 s.
+
+Route rules the model fixed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification must state the following rules.
+
+* A slot marker names the table that it writes (``target`` of the walk
+  record), and a unit acts only on a marker for its own table. A marker
+  that has written its table moves on through the tables behind it, and
+  the engine has already loaded the next slot register by then. A unit that
+  took any marker while its pending flag is set would write one slot early
+  and lose the engine's done pulse. The front end therefore needs the table
+  of the requested slot along with ``slot_req``.
+* The engine loads the next slot register at the earliest in the cycle after
+  the previous marker has written its table, and no two slot commands are in
+  flight.
+* Every bucket below a start level is the payload of exactly one entry in the
+  whole table, across VRFs as well as within one tree.
+* The host writes every new bucket before the one write that links it. A
+  bucket is free once its unlink write has been sent, and the next slot
+  command may reuse it.
+* A change that rewrites several route buckets writes each of them once, so
+  each address switches exactly once whatever the order. A route left behind
+  in an old bucket by a split is removed by a separate write after the link.
+* For the scoreboard, a change's window runs from its first slot cycle to its
+  last. Keys admitted before it get the old answer and keys admitted after it
+  get the new answer, both exactly.
+
+Route counterexamples
+~~~~~~~~~~~~~~~~~~~~~
+
+Each counterexample is a directed test in the route testbench. Cycles count
+from the first command load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Run and broken rule
+     - Trace
+     - Test
+   * - ``route_rl1_shared_child``, one parent per bucket
+     - VRF 1's upper bucket takes VRF 0's default child as its own default.
+       VRF 0 withdraws 11/2, writes the merged bucket (written in cycle 6) and
+       unlinks the old buckets (cycle 12), then reuses its old default child
+       for 0/1 (slot in cycle 15, written in cycle 19). A VRF 1 key to 000,
+       admitted in cycle 16, follows the default entry into the reused bucket
+       in cycle 20 and gets next hop 5 instead of 1.
+     - ``route_rl1_shared_child``, on the tree of the design review with the
+       split and the reuse under full-rate keys
+   * - ``route_slot_back_to_back``, one slot command in flight
+     - The split loads the new 11/2 bucket into the route level's slot
+       register in cycle 0 and requests its slot in cycle 1. The engine loads
+       the 10/2 bucket into the same register in cycle 2, four cycles before
+       the first marker reaches the route level.
+     - ``route_slot_back_to_back``, with back-to-back writes to one level and
+       READ pairs across levels
+   * - ``route_link_before_child``, children before the link
+     - The split sends the upper write first (slot in cycle 2). A key to 100
+       admitted in cycle 3 reads the new upper bucket in cycle 6 and the still
+       free 10/2 bucket in cycle 7, and gets NO_ROUTE where the old answer is
+       next hop 2 and the new one 4.
+     - ``route_link_before_child``
+   * - ``route_slot_marker_target``, markers name their table
+     - In the split at the top, the VRF write's marker (slot in cycle 15)
+       writes the VRF table in cycle 17. The engine loads the clean-up write
+       of the old route bucket in cycle 18, and that marker, still in the
+       pipeline, writes it at the route level in cycle 19. The engine's own
+       marker in cycle 20 finds nothing pending, and the engine waits for
+       ever.
+     - ``route_slot_marker_target``, a VRF write followed at once by a route
+       bucket write, with keys between the two slots

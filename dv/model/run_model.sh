@@ -60,7 +60,7 @@ check() {
       failures=$((failures + 1))
     fi
   elif [ $status -ne 0 ] && grep -Eq "$expect" "$log"; then
-    echo "PASS $name: counterexample found, $seconds s"
+    echo "PASS $name: counterexample found, ${states:-? states}, $seconds s"
   else
     echo "FAIL $name: expected counterexample not found"
     failures=$((failures + 1))
@@ -102,6 +102,23 @@ check pipeline_retire_early cay_update_pipeline "$pipeline" \
   "table copy" FlipWaitsDrain=false
 check pipeline_bus_short cay_update_pipeline "$pipeline" \
   "before its marker" HoldCycles=4
+
+# Route update protocol as specified, then with one rule broken in turn.
+# The broken runs search on one thread so that the trace is the shortest.
+route="--threads 2"
+route_trace="--threads 1"
+check route cay_route_update "$route" pass
+check route_two_vrfs cay_route_update "$route" pass \
+  Vrfs=2 FirstScenario=4 LastScenario=4
+check route_rl1_shared_child cay_route_update "$route_trace" \
+  "neither the old nor the new" Vrfs=2 FirstScenario=4 LastScenario=4 \
+  OwnDefaultChild=false
+check route_slot_back_to_back cay_route_update "$route_trace" \
+  "reloaded before its marker" OneSlotInFlight=false
+check route_link_before_child cay_route_update "$route_trace" \
+  "neither the old nor the new" ChildBeforeLink=false
+check route_slot_marker_target cay_route_update "$route_trace" \
+  "host sequence completes" MarkerNamesTable=false
 
 if [ $failures -ne 0 ]; then
   echo "model: $failures failed"
