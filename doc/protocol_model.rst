@@ -1,7 +1,8 @@
 Update protocol models
 ======================
 
-The update path is checked by two Murphi models before its RTL is written.
+The classifier's update path is checked by two Murphi models before its RTL
+is written.
 The command model covers the messages between the host, the command FIFO and
 the update engine. The pipeline model follows keys, slot markers and the epoch
 flip cycle by cycle. You run both with ``make model``, which calls
