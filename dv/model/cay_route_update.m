@@ -222,7 +222,7 @@ begin
   endfor;
 end;
 
--- Place an entry; value holds the prefix's own length bits
+-- Place an entry from the prefix's own length bits
 procedure Place(var bucket: Bucket; e: EntryIndex; length: Length;
               value: Address; payload: Hop);
 begin
