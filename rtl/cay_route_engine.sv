@@ -55,6 +55,7 @@ module cay_route_engine
   logic                                                      is_read_bucket;
   logic                                                      is_read_vrf;
   logic                                                      known;
+  logic                                                      index_over;
   logic                                                      range_bad;
   cay_route_vrf_entry_t                                      vrf_entry;
 
@@ -103,9 +104,9 @@ module cay_route_engine
   assign known = is_write_bucket || is_write_vrf || is_read_bucket || is_read_vrf;
 
   // Check the bucket index against its level, for a valid VRF entry too
-  assign range_bad = (32'(command.index) >= level_buckets(
-      command.level
-  )) && (is_write_bucket || is_read_bucket || (is_write_vrf && command.valid));
+  assign index_over = (32'(command.index) >= level_buckets(command.level));
+  assign range_bad = index_over
+                  && (is_write_bucket || is_read_bucket || (is_write_vrf && command.valid));
 
   // Build the VRF entry with even parity
   always_comb begin
@@ -121,7 +122,7 @@ module cay_route_engine
   assign halt = halt_i || (|errors_q) || form_fail;
   assign slot_busy = pending_q || flight_q;
 
-  // Take a slot command only with no other slot command in flight; discard anything under halt
+  // Take a slot command only when no other one is in flight, and anything under halt
   assign cmd_pop_o = cmd_valid_i && !flush_i
                   && (halt || cmd_i.is_data || !known || range_bad || !slot_busy);
 
@@ -335,10 +336,6 @@ module cay_route_engine
   assign vrf_clear_o       = clearing_q;
   assign vrf_clear_index_o = clear_index_q;
   assign init_done_o       = init_done_q;
-
-  // Ignore the staging words past a route bucket's check bits in the route format
-  logic unused_tail;
-  assign unused_tail = ^staging_bits[UpperWordBits-1:UpperCheckBits];
 
   // Check the word layout
   `CAY_ASSERT_INIT(UpperLayout_A, UpperCheckBits <= UpperDataBits)
