@@ -307,7 +307,10 @@ module cay_route_window
     status_set[StatusParityBit] = parity_error_i;
     status_clear = (write_execute && write_status) ? write_value[StatusWidth-1:0] : '0;
     status_d = (status_q & ~status_clear) | status_set;
-    irq_enable_d = (write_execute && write_irq_enable) ? write_value[StatusWidth-1:0] : irq_enable_q;
+    irq_enable_d = irq_enable_q;
+    if (write_execute && write_irq_enable) begin
+      irq_enable_d = write_value[StatusWidth-1:0];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
