@@ -133,7 +133,11 @@ module cay_route_engine
   assign invalid = command_pop && !known;
   assign out_of_range = command_pop && known && range_bad;
   assign start = command_pop && known && !range_bad;
-  assign check = start && is_write_bucket;
+
+  // Capture the check and parity of every WRITE_BUCKET at the head while no slot command is busy,
+  // started or not. This keeps the halt and range logic off the capture enables, and the
+  // captured results are read only after a start.
+  assign check = cmd_valid_i && !cmd_i.is_data && is_write_bucket && !slot_busy;
 
   // Stage DATA words
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -369,6 +373,8 @@ module cay_route_engine
   `CAY_ASSERT(StagingStableToLoad_A, pending_q |-> $stable(staging_q))
   `CAY_ASSERT(FlushClearsStaging_A, flush_i |=> staging_q == '0)
   `CAY_ASSERT(ParityFromCheck_A, load && pending_check_q |-> form_ok)
+  `CAY_ASSERT(CheckWithStart_A, start && is_write_bucket |-> check)
+  `CAY_ASSERT(CheckHeldWhilePending_A, pending_q |-> !check)
   `CAY_ASSERT(VrfSlotHasParity_A,
               |slot_load_o && (pending_table_q == TableVrf) |-> !(^slot_data_o[VrfEntryBits-1:0]))
 
