@@ -53,7 +53,7 @@ BUILD_ARGS_no_counters := -F $(RTL_LIST) -GCountersEn=0
 REGS_HEADER := sw/include/cay_acl_regs.h
 REGS_CHECK := dv/tests/cases/cay_acl_regs_check.c
 
-.PHONY: help lint lint-header lint-route-header elab test coverage model formal mutants synth synth-unit pnr gate gate-reset gate-test \
+.PHONY: help lint lint-header lint-route-header elab test coverage model formal mutants synth synth-route synth-unit pnr gate gate-reset gate-test \
 	gate-functional clean
 
 help:
@@ -65,6 +65,7 @@ help:
 	@echo "make formal  SymbiYosys proofs of dv/formal"
 	@echo "make mutants one-line RTL faults of dv/mutants/mutants.tsv against their tests or eqy"
 	@echo "make synth   ORFS synthesis on ASAP7 and timing at the slow corner"
+	@echo "make synth-route the same for the route lookup at full size"
 	@echo "make synth-unit UNIT=<module> [UNIT_PARAMS=...]  the same for one unit"
 	@echo "make pnr [PNR_UNITS=...]  ORFS layout of each unit of syn/units.mk and its pass check"
 	@echo "make pnr-<module>  the layout of one unit"
@@ -190,6 +191,23 @@ synth:
 	  CAY_MODEL_LIBS=$(SYNTH_DIR)/cay_tcam_bank.lib)
 	python3 syn/timing_report.py report $(SYNTH_REPORTS)/synth_stat.txt \
 	  $(SYNTH_DIR)/timing_bank.log $(SYNTH_DIR)/timing_top.log | tee $(SYNTH_DIR)/timing_summary.txt
+
+# The route lookup at full size, on its own configuration and constraints
+ROUTE_SYNTH_DIR := $(BUILD)/synth_route
+ROUTE_SYNTH_RESULTS := $(ROUTE_SYNTH_DIR)/results/asap7/$(ROUTE_TOP)/base
+
+synth-route:
+	@test -f $(FLOW_HOME)/Makefile || { echo "ORFS not found in $(FLOW_HOME)"; exit 1; }
+	@mkdir -p $(ROUTE_SYNTH_DIR)
+	@echo "== synth-route: ORFS yosys on ASAP7, work in $(ROUTE_SYNTH_DIR)"
+	TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/route_config.mk WORK_HOME=$(CURDIR)/$(ROUTE_SYNTH_DIR) NUM_CORES=$(NPROC) \
+	  $(CURDIR)/$(ROUTE_SYNTH_RESULTS)/1_2_yosys.v
+	@echo "== timing: OpenSTA on the synthesized netlist at the slow corner"
+	$(call STA,$(ROUTE_TOP),$(ROUTE_SYNTH_RESULTS)/1_2_yosys.v,$(ROUTE_SYNTH_DIR)/timing.log,\
+	  CAY_SDC=$(CURDIR)/syn/cay_route.sdc)
+	python3 syn/timing_report.py report $(ROUTE_SYNTH_DIR)/reports/asap7/$(ROUTE_TOP)/base/synth_stat.txt \
+	  $(ROUTE_SYNTH_DIR)/timing.log | tee $(ROUTE_SYNTH_DIR)/timing_summary.txt
 
 # One unit at full size, for timing while the whole block is too slow to
 # synthesize (for example: make synth-unit UNIT=cay_trie_stage)

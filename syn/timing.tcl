@@ -5,7 +5,8 @@ foreach lib [concat $::env(CAY_LIBS) [expr {[info exists ::env(CAY_MODEL_LIBS)] 
 }
 read_verilog $::env(CAY_NETLIST)
 link_design $::env(CAY_TOP)
-read_sdc [file join [file dirname [info script]] cay_acl.sdc]
+read_sdc [expr {[info exists ::env(CAY_SDC)] ? $::env(CAY_SDC) :
+               [file join [file dirname [info script]] cay_acl.sdc]}]
 
 set top $::env(CAY_TOP)
 set detail $::env(CAY_DETAIL)
@@ -152,6 +153,48 @@ if {$top eq "cay_acl"} {
   dict for {unit gates} $slot_gates {
     named_path "engine to $unit slot gates" $engine_cells $gates
   }
+} elseif {$top eq "cay_route"} {
+  # Sort the clocked ends by the unit that holds them
+  set unit_ends [dict create]
+  foreach cell $clocked {
+    set name [get_full_name $cell]
+    set cut [string first / $name]
+    set unit [expr {$cut < 0 ? "top" : [string range $name 0 [expr {$cut - 1}]]}]
+    dict lappend unit_ends $unit $cell
+  }
+
+  # Check that no AXI input reaches past the register window
+  set axi_inputs [get_ports -quiet s_axi_* -filter "direction == input"]
+  set outside [all_outputs]
+  dict for {unit ends} $unit_ends {
+    if {$unit ne "u_window"} {
+      set outside [concat $outside $ends]
+    }
+  }
+  named_path "axi past window" $axi_inputs $outside
+
+  # List key and result port paths that end outside the unit of the port
+  foreach {label ports owner} [list \
+      "key valid" [get_ports -quiet key_valid_i] u_frontend \
+      "key data" [get_ports -quiet key_i*] u_frontend \
+      "result ready" [get_ports -quiet result_ready_i] u_result] {
+    dict for {unit ends} $unit_ends {
+      if {$unit ne $owner} {
+        named_path "reach $label to $unit" $ports $ends
+      }
+    }
+  }
+
+  # Name the steps of each level
+  foreach level {u_level1 u_level2 u_level3 u_route} {
+    set level_macros [get_cells -quiet $level/*/* -filter "ref_name =~ fake*"]
+    set level_cells [leaf_cells $level/*]
+    named_path "$level macro data" $level_macros $clocked
+    named_path "$level to macros" $level_cells $level_macros
+    named_path "$level logic" $level_cells $level_cells
+  }
+  named_path "engine to slot registers" [leaf_cells u_engine/*] $clocked
+  named_path "window read mux" $clocked [leaf_cells u_window/*]
 } elseif {$top eq "cay_tcam_bank"} {
   set entries [leaf_cells gen_entry*/*]
   set bank_registers [leaf_cells *_q*]
