@@ -282,7 +282,9 @@ A key or marker admitted in cycle *a* reads or writes the VRF table in cycle
 loads the target's slot register in cycle *n*, requests the slot in *n* + 1,
 and the front end sends the marker in place of a key in *n* + 2. The engine
 loads the next command at the earliest in the cycle after the marker has
-written its table.
+written its table. Every slot register counts the cycles since its load, up to
+the offset of its table, so a table can tell whether a marker that passes it
+was admitted after the load.
 
 =====================  ==========================================================
 Part                   Size in the model
@@ -346,6 +348,8 @@ The model reports an error when:
 * an address answers from the old route set after it has answered from the
   new one within a change,
 * a slot register is loaded again before its marker has written it,
+* a marker admitted before the load of the VRF table's slot register reaches
+  that table while the slot is pending,
 * some reachable state cannot lead to the end of the host sequence with the
   engine idle (liveness, which also covers deadlock).
 
@@ -364,32 +368,39 @@ Route results
 The figures are those that ``make model`` prints. The runs that break a rule
 search on one thread, so that their traces are the shortest.
 
-===========================  ==============  =============================
-Run                          States          Run time
-===========================  ==============  =============================
-``route``                    73,001          12 s, mostly the liveness
-                                             proof
-``route_two_vrfs``           96,957          32 s
-``route_rl1_shared_child``   80,919          counterexample in 12 s
-``route_slot_back_to_back``  926             counterexample in under 1 s
-``route_link_before_child``  22,250          counterexample in 1 s
-``route_slot_marker_target`` 76,501          counterexample in 16 s
-===========================  ==============  =============================
+============================  ==============  =============================
+Run                           States          Run time
+============================  ==============  =============================
+``route``                     73,001          12 s, mostly the liveness
+                                              proof
+``route_two_vrfs``            96,957          33 s
+``route_rl1_shared_child``    80,919          counterexample in 13 s
+``route_slot_back_to_back``   926             counterexample in under 1 s
+``route_link_before_child``   22,250          counterexample in 2 s
+``route_slot_marker_target``  76,501          counterexample in 18 s
+============================  ==============  =============================
 
-The whole ``make model`` run, classifier models included, took 4 min 44 s.
+The whole ``make model`` run, classifier models included, took 4 min 46 s.
 
 Route rules the model fixed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The specification must state the following rules.
 
-* A slot marker names the table that it writes (``target`` of the walk
-  record), and a unit acts only on a marker for its own table. A marker
-  that has written its table moves on through the tables behind it, and
-  the engine has already loaded the next slot register by then. A unit that
-  took any marker while its pending flag is set would write one slot early
-  and lose the engine's done pulse. The front end therefore needs the table
-  of the requested slot along with ``slot_req``.
+* A level takes its pending slot only with a marker admitted after its slot
+  register was loaded, that is a marker that reaches the level's ``walk_i``
+  at least AtX + 1 cycles after the ``slot_load`` pulse (AtX is the package
+  offset of the level, AtLevel1 to AtRoute). Older markers pass by. A marker that has
+  written its table moves on through the tables behind it, and the engine
+  may have loaded the next slot register by then. A level that took that
+  marker would write the next command one slot early, and the engine's own
+  marker would then find nothing pending, so the done pulse never comes.
+  The marker stays a single bit, and the front end needs nothing beyond
+  ``slot_req``.
+* The VRF table in the front end takes any marker while its slot is pending.
+  Every marker passes the VRF table before any other table, and the next
+  load comes only after the marker has written its own table, so no marker
+  older than the load can still reach the VRF table.
 * The engine loads the next slot register at the earliest in the cycle after
   the previous marker has written its table, and no two slot commands are in
   flight.
@@ -440,12 +451,13 @@ from the first command load.
        free 10/2 bucket in cycle 7, and gets NO_ROUTE where the old answer is
        next hop 2 and the new one 4.
      - ``route_link_before_child``
-   * - ``route_slot_marker_target``, markers name their table
-     - In the split at the top, the VRF write's marker (slot in cycle 15)
-       writes the VRF table in cycle 17. The engine loads the clean-up write
-       of the old route bucket in cycle 18, and that marker, still in the
-       pipeline, writes it at the route level in cycle 19. The engine's own
-       marker in cycle 20 finds nothing pending, and the engine waits for
-       ever.
+   * - ``route_slot_marker_target``, only a marker admitted after the load
+       takes the slot
+     - In the VRF life sequence, the VRF write's marker (slot in cycle 9)
+       writes the VRF table in cycle 11. The engine loads the first route
+       bucket of the new tree in cycle 12, and that marker, still in the
+       pipeline, writes it at the route level in cycle 13. The engine's own
+       marker (slot in cycle 14) finds nothing pending, and the engine waits
+       for ever.
      - ``route_slot_marker_target``, a VRF write followed at once by a route
        bucket write, with keys between the two slots

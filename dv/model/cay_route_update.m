@@ -13,7 +13,7 @@ const
   OneSlotInFlight: true;
   OwnDefaultChild: true;
   ChildBeforeLink: true;
-  MarkerNamesTable: true;
+  MarkerAfterLoad: true;
 
   AddressBits: 3;
   Empty: 4;
@@ -44,6 +44,7 @@ type
   ScriptPc: 0..StepsMax;
   ChangeId: 0..2;
   Parity: 0..1;
+  Age: 0..AtRoute + 1;
 
   Level: enum { LevelUpper, LevelRoute };
   TableId: enum { TableVrf, TableUpper, TableRoute };
@@ -74,8 +75,11 @@ type
     hops: array [PrefixId] of Hop;
   end;
 
+  -- Age counts the cycles since the load and stops once a marker admitted
+  -- after the load can reach the table
   SlotRegister: record
     pending: boolean;
+    age: Age;
     index: BucketIndex;
     bucket: Bucket;
     vrfEntry: VrfEntry;
@@ -103,7 +107,6 @@ type
     target: Target;
     index: BucketIndex;
     answer: Answer;
-    table: TableId;
   end;
 
 var
@@ -547,22 +550,45 @@ begin
   return false;
 end;
 
--- Marker passes a table and the pending slot register acts
-procedure Land(table: TableId; marker: Walk);
+-- Stage at which a walk record reads or writes the table
+function StageOf(table: TableId): Stage;
 begin
-  if slots[table].pending & (marker.table = table | !MarkerNamesTable) then
-    switch table
-    case TableVrf:
-      vrfTable[slots[table].index] := slots[table].vrfEntry;
-    case TableUpper:
-      upper[slots[table].index] := slots[table].bucket;
-    else
-      route[slots[table].index] := slots[table].bucket;
-    endswitch;
-    undefine slots[table];
-    slots[table].pending := false;
-    if engine = EngineWaiting then
-      engine := EngineIdle;
+  switch table
+  case TableVrf: return AtVrf;
+  case TableUpper: return AtUpper;
+  else return AtRoute;
+  endswitch;
+end;
+
+-- Marker passes a table and the pending slot register acts
+procedure Land(table: TableId);
+var
+  afterLoad: boolean;
+begin
+  if slots[table].pending then
+    -- Compare the marker's admission with the load
+    afterLoad := slots[table].age > StageOf(table);
+
+    -- The front end has no age check. Every marker reaches the VRF table
+    -- first, so none older than the load can still be ahead of it.
+    if table = TableVrf & !afterLoad then
+      error "marker older than the load reached the VRF table";
+    endif;
+
+    if afterLoad | !MarkerAfterLoad then
+      switch table
+      case TableVrf:
+        vrfTable[slots[table].index] := slots[table].vrfEntry;
+      case TableUpper:
+        upper[slots[table].index] := slots[table].bucket;
+      else
+        route[slots[table].index] := slots[table].bucket;
+      endswitch;
+      undefine slots[table];
+      slots[table].pending := false;
+      if engine = EngineWaiting then
+        engine := EngineIdle;
+      endif;
     endif;
   endif;
 end;
@@ -641,7 +667,7 @@ begin
   -- Read the VRF table or land its slot
   if !isundefined(pipe[AtVrf].kind) then
     if pipe[AtVrf].kind = KindMarker then
-      Land(TableVrf, pipe[AtVrf]);
+      Land(TableVrf);
     elsif !vrfTable[pipe[AtVrf].vrf].valid then
       pipe[AtVrf].target := TargetDone;
       pipe[AtVrf].answer := NoVrf;
@@ -658,7 +684,7 @@ begin
   -- Read an upper bucket or land its slot
   if !isundefined(pipe[AtUpper].kind) then
     if pipe[AtUpper].kind = KindMarker then
-      Land(TableUpper, pipe[AtUpper]);
+      Land(TableUpper);
     elsif pipe[AtUpper].target = TargetUpper then
       address := AddressOf(pipe[AtUpper].address);
       match := FirstMatch(upper[pipe[AtUpper].index], address);
@@ -677,7 +703,7 @@ begin
   -- Read a route bucket or land its slot, then retire the key
   if !isundefined(pipe[AtRoute].kind) then
     if pipe[AtRoute].kind = KindMarker then
-      Land(TableRoute, pipe[AtRoute]);
+      Land(TableRoute);
     else
       Finish(pipe[AtRoute]);
     endif;
@@ -698,7 +724,6 @@ begin
     endif;
     Script(scenario, requestPc, command);
     pipe[0].kind := KindMarker;
-    pipe[0].table := command.table;
     if command.first then
       parity := 1 - parity;
       if WindowKeys(parity) then
@@ -737,6 +762,13 @@ begin
     pipe[0] := key;
   endif;
 
+  -- Age the pending slot registers
+  for t: TableId do
+    if slots[t].pending & slots[t].age <= StageOf(t) then
+      slots[t].age := slots[t].age + 1;
+    endif;
+  endfor;
+
   -- Request the slot of the loaded command
   requestNext := false;
   if engine = EngineLoaded then
@@ -756,6 +788,7 @@ begin
       error "slot register reloaded before its marker passed";
     endif;
     slots[command.table].pending := true;
+    slots[command.table].age := 0;
     slots[command.table].index := command.index;
     if command.table = TableVrf then
       slots[command.table].vrfEntry := command.vrfEntry;

@@ -118,7 +118,7 @@ check route_slot_back_to_back cay_route_update "$route_trace" \
 check route_link_before_child cay_route_update "$route_trace" \
   "neither the old nor the new" ChildBeforeLink=false
 check route_slot_marker_target cay_route_update "$route_trace" \
-  "host sequence completes" MarkerNamesTable=false
+  "host sequence completes" MarkerAfterLoad=false
 
 if [ $failures -ne 0 ]; then
   echo "model: $failures failed"
