@@ -28,8 +28,20 @@ BUILD_ARGS_default := -F $(RTL_LIST)
 BUILD_ARGS_min := -F $(RTL_LIST_MIN)
 BUILD_ARGS_small := -F $(RTL_LIST_SMALL)
 BUILD_ARGS_macros := -F $(RTL_LIST) +define+CAY_USE_MACROS $(MACRO_MODELS)
-LINT_BUILDS := default min small macros
-ELAB_BUILDS := default min small
+LINT_BUILDS := default min small macros route route_macros
+ELAB_BUILDS := default min small route
+
+# Route lookup builds, with their own top and waivers
+ROUTE_TOP := cay_route
+ROUTE_LIST := rtl/cay_route.f
+BUILD_ARGS_route := -F $(ROUTE_LIST)
+BUILD_ARGS_route_macros := -F $(ROUTE_LIST) +define+CAY_USE_MACROS $(MACRO_MODELS)
+TOP_route := $(ROUTE_TOP)
+TOP_route_macros := $(ROUTE_TOP)
+WAIVERS_route := rtl/cay_route_waivers.vlt
+WAIVERS_route_macros := $(WAIVERS_route)
+build_top = $(or $(TOP_$(1)),$(TOP))
+build_waivers = $(or $(WAIVERS_$(1)),$(WAIVERS))
 
 # Builds that leave out one option. They stay out of make lint and make elab,
 # because each costs about two minutes of CPU time there, and can be checked
@@ -41,7 +53,7 @@ BUILD_ARGS_no_counters := -F $(RTL_LIST) -GCountersEn=0
 REGS_HEADER := sw/include/cay_acl_regs.h
 REGS_CHECK := dv/tests/cases/cay_acl_regs_check.c
 
-.PHONY: help lint lint-header elab test coverage model formal mutants synth synth-unit pnr gate gate-reset gate-test \
+.PHONY: help lint lint-header lint-route-header elab test coverage model formal mutants synth synth-unit pnr gate gate-reset gate-test \
 	gate-functional clean
 
 help:
@@ -58,7 +70,7 @@ help:
 	@echo "make pnr-<module>  the layout of one unit"
 	@echo "make gate    gate-level reset check (Icarus) and top-level test (Verilator) of the small build"
 
-lint: $(addprefix lint-,$(LINT_BUILDS)) lint-header
+lint: $(addprefix lint-,$(LINT_BUILDS)) lint-header lint-route-header
 	@echo "lint passed"
 
 # Compile the register header, then compare its offsets with the register map
@@ -81,18 +93,47 @@ lint-header:
 	@echo "register header: $$(wc -l < $(BUILD)/lint/header_offsets.txt) offsets and" \
 	  "$$(wc -l < $(BUILD)/lint/header_codes.txt) codes agree"
 
+ROUTE_REGS_HEADER := sw/include/cay_route_regs.h
+ROUTE_REGS_CHECK := dv/tests/cases/cay_route_regs_check.c
+ROUTE_SPEC := doc/route_interface.rst
+ROUTE_PKG := rtl/cay_route_pkg.sv
+
+# Compile the route register header, then compare its offsets with the register
+# map of the route specification and the package, and its opcodes, table codes
+# and result codes with the package
+lint-route-header:
+	@mkdir -p $(BUILD)/lint
+	@echo "== lint route register header"
+	gcc -std=c99 -Wall -Wextra -Werror -pedantic -fsyntax-only -I $(dir $(ROUTE_REGS_HEADER)) $(ROUTE_REGS_CHECK)
+	sed -nE 's/^#define CAY_ROUTE_([A-Z_]+)_(OFFSET|BASE) +(0x[0-9A-F]+)u$$/\3 \1/p' $(ROUTE_REGS_HEADER) \
+	  > $(BUILD)/lint/route_header_offsets.txt
+	sed -nE '/^   \* - 0x/{s/.*- (0x[0-9A-F]+).*/\1/;N;s/\n +- ([A-Z_]+).*/ \1/p}' $(ROUTE_SPEC) \
+	  > $(BUILD)/lint/route_map_offsets.txt
+	sed -nE 's/^ +localparam logic \[AxiAddrWidth-1:0\] Reg([A-Za-z]+) = 12.h([0-9A-F]+);$$/0x\2 \1/p' $(ROUTE_PKG) \
+	  | sed -E 's/([a-z])([A-Z])/\1_\2/g;s/ ([A-Za-z_]+)$$/ \U\1/;s/_BASE$$//' > $(BUILD)/lint/route_package_offsets.txt
+	sed -nE 's/^#define CAY_ROUTE_((TABLE|OP|RESULT)_[A-Z0-9_]+) +([0-9]+)u$$/\1 \3/p' $(ROUTE_REGS_HEADER) \
+	  | sed -E 's/^RESULT_/STATUS_/;s/([A-Z])([A-Z]*)_?/\1\L\2\E/g' | sort > $(BUILD)/lint/route_header_codes.txt
+	sed -nE 's/^ +((Table|Op|Status)[A-Za-z0-9]+) += [0-9]+.d([0-9]+),?$$/\1 \3/p' $(ROUTE_PKG) \
+	  | sort > $(BUILD)/lint/route_package_codes.txt
+	test -s $(BUILD)/lint/route_header_offsets.txt && test -s $(BUILD)/lint/route_header_codes.txt
+	diff $(BUILD)/lint/route_header_offsets.txt $(BUILD)/lint/route_map_offsets.txt
+	diff $(BUILD)/lint/route_header_offsets.txt $(BUILD)/lint/route_package_offsets.txt
+	diff $(BUILD)/lint/route_header_codes.txt $(BUILD)/lint/route_package_codes.txt
+	@echo "route register header: $$(wc -l < $(BUILD)/lint/route_header_offsets.txt) offsets and" \
+	  "$$(wc -l < $(BUILD)/lint/route_header_codes.txt) codes agree"
+
 lint-%:
 	@echo "== lint $*"
-	verilator --lint-only -Wall $(WAIVERS) $(BUILD_ARGS_$*) --top-module $(TOP)
-	slang -q -Werror $(BUILD_ARGS_$*) --top $(TOP)
+	verilator --lint-only -Wall $(call build_waivers,$*) $(BUILD_ARGS_$*) --top-module $(call build_top,$*)
+	slang -q -Werror $(BUILD_ARGS_$*) --top $(call build_top,$*)
 
 # Read the macros as black boxes, so that every wrapper is elaborated as
 # synthesis sees it and no memory is left to infer. read_slang ties a variable
 # that is never assigned to x, so slang itself looks for those first.
 ELAB_SCRIPT = read_slang -D SYNTHESIS -D CAY_USE_MACROS --keep-hierarchy \
 	$(BUILD_ARGS_$(1)) $(MACRO_MODELS) $(addprefix --blackboxed-module ,$(MACRO_NAMES)) \
-	--top $(TOP); \
-	hierarchy -check -top $(TOP); \
+	--top $(call build_top,$(1)); \
+	hierarchy -check -top $(call build_top,$(1)); \
 	proc; \
 	tee -q -o $(BUILD)/elab/$(1)_latches.txt select -list t:$$dlatch t:$$adlatch t:$$dlatchsr %u %u; \
 	select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr %u %u cay_clock_gate*/* %d; \
@@ -107,7 +148,7 @@ elab-%:
 	@mkdir -p $(BUILD)/elab
 	@echo "== elab $*"
 	slang -q -Wunassigned-variable -Werror -DSYNTHESIS -DCAY_USE_MACROS $(BUILD_ARGS_$*) \
-	  $(MACRO_MODELS) --top $(TOP)
+	  $(MACRO_MODELS) --top $(call build_top,$*)
 	yosys -q -l $(BUILD)/elab/$*.log -p '$(call ELAB_SCRIPT,$*)' > /dev/null || \
 	  { grep -iE "error|warning|problem" $(BUILD)/elab/$*.log | tail -30; \
 	    echo "elab $* failed, log $(BUILD)/elab/$*.log"; exit 1; }
