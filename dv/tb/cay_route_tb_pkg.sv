@@ -59,8 +59,7 @@ package cay_route_tb_pkg;
     return {length[LengthWidth-1:0], mask_addr(prefix, length)};
   endfunction
 
-  function automatic bucket_key_t bucket_key(int unsigned level, addr_t prefix,
-                                             int unsigned pivot);
+  function automatic bucket_key_t bucket_key(int unsigned level, addr_t prefix, int unsigned pivot);
     logic [LevelCodeWidth-1:0] code;
     code = LevelCodeWidth'(level - 1);
     return {code, pivot[LengthWidth-1:0], mask_addr(prefix, pivot)};
@@ -107,7 +106,7 @@ package cay_route_tb_pkg;
       logic p;
       p = 1'b0;
       for (int unsigned i = 0; i < ParityGroupBits; i++)
-        if (g * ParityGroupBits + i < bits - groups) p ^= result[g*ParityGroupBits+i];
+      if (g * ParityGroupBits + i < bits - groups) p ^= result[g*ParityGroupBits+i];
       result[bits-groups+g] = p;
     end
     return result;
@@ -139,7 +138,7 @@ package cay_route_tb_pkg;
     if (span > SuffixWidth) span = SuffixWidth;
     window = window_of(addr, pivot);
     for (int unsigned i = 0; i < span; i++)
-      if (window[SuffixWidth-1-i] != fields.suffix[SuffixWidth-1-i]) return 1'b0;
+    if (window[SuffixWidth-1-i] != fields.suffix[SuffixWidth-1-i]) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -186,15 +185,15 @@ package cay_route_tb_pkg;
         if (per_length[length] == 0) continue;
         key = route_key(addr, length);
         if (routes.exists(key)) begin
-          answer.status = StatusHit;
+          answer.status   = StatusHit;
           answer.next_hop = routes[key];
-          answer.length = LengthWidth'(length);
+          answer.length   = LengthWidth'(length);
           return answer;
         end
       end
-      answer.status = StatusNoRoute;
+      answer.status   = StatusNoRoute;
       answer.next_hop = '0;
-      answer.length = '0;
+      answer.length   = '0;
       return answer;
     endfunction
 
@@ -203,8 +202,8 @@ package cay_route_tb_pkg;
       routes_out.delete();
       foreach (routes[key]) begin
         route_t route;
-        route.length = key[AddrWidth+:LengthWidth];
-        route.prefix = key[AddrWidth-1:0];
+        route.length   = key[AddrWidth+:LengthWidth];
+        route.prefix   = key[AddrWidth-1:0];
         route.next_hop = routes[key];
         routes_out.push_back(route);
       end
@@ -253,9 +252,9 @@ package cay_route_tb_pkg;
     function answer_t lookup_in(cay_route_table table_in, bit valid, addr_t addr);
       answer_t answer;
       if (!valid || table_in == null) begin
-        answer.status = StatusNoVrf;
+        answer.status   = StatusNoVrf;
         answer.next_hop = '0;
-        answer.length = '0;
+        answer.length   = '0;
         return answer;
       end
       return table_in.lookup(addr);
@@ -273,7 +272,7 @@ package cay_route_tb_pkg;
 
     // Take a change as pending; the routes apply at commit
     function void begin_change(cay_route_change c);
-      change = c;
+      change  = c;
       pending = 1'b1;
       if (c.whole) begin
         pending_valid = c.valid;
@@ -381,10 +380,10 @@ package cay_route_tb_pkg;
       if (level == LevelRoute) begin
         if (other.routes.size() != routes.size()) return 1'b0;
         foreach (routes[i])
-          if (routes[i].length != other.routes[i].length ||
+        if (routes[i].length != other.routes[i].length ||
               routes[i].prefix != other.routes[i].prefix ||
               routes[i].next_hop != other.routes[i].next_hop)
-            return 1'b0;
+          return 1'b0;
         return 1'b1;
       end
       if (other.children.size() != children.size()) return 1'b0;
@@ -446,10 +445,10 @@ package cay_route_tb_pkg;
         pivot = image[88*entries+:8];
         found = -1;
         for (int e = 0; e < entries; e++)
-          if (entry_matches(addr, pivot, image[88*e+:88])) begin
-            found = e;
-            break;
-          end
+        if (entry_matches(addr, pivot, image[88*e+:88])) begin
+          found = e;
+          break;
+        end
         trace = $sformatf("%s L%0d[%0d]P%0d:e%0d", trace, level, index, pivot, found);
         if (found < 0) begin
           answer.status = StatusNoRoute;
@@ -465,7 +464,7 @@ package cay_route_tb_pkg;
         end
         begin
           cay_route_entry_t next;
-          next = image[88*found+:88];
+          next  = image[88*found+:88];
           index = next.payload;
         end
         level++;
@@ -519,7 +518,7 @@ package cay_route_tb_pkg;
     local function void insert(cay_route_node root, addr_t prefix, int unsigned length,
                                hop_t next_hop);
       cay_route_node node;
-      node = root;
+      node   = root;
       prefix = mask_addr(prefix, length);
       forever begin
         cay_route_node next;
@@ -598,7 +597,7 @@ package cay_route_tb_pkg;
     // Choose pivots bottom-up
     local function void carve(cay_route_node node, bit has_default);
       for (int side = 0; side < 2; side++)
-        if (node.child[side] != null) carve(node.child[side], has_default || node.is_route);
+      if (node.child[side] != null) carve(node.child[side], has_default || node.is_route);
       if (!build_failed) settle(node, has_default);
     endfunction
 
@@ -616,7 +615,7 @@ package cay_route_tb_pkg;
         by_depth = 1'b0;
         for (int unsigned level = 1; level <= LevelRoute; level++) begin
           node.open_count[level] = (level == LevelRoute && node.is_route) ? 1 : 0;
-          node.open_max[level] = (level == LevelRoute && node.is_route) ? node.depth : 0;
+          node.open_max[level]   = (level == LevelRoute && node.is_route) ? node.depth : 0;
           for (int side = 0; side < 2; side++) begin
             int unsigned count;
             int unsigned longest;
@@ -705,15 +704,15 @@ package cay_route_tb_pkg;
       end
       if (node.is_route) begin
         route_t route;
-        route.prefix = node.prefix;
-        route.length = node.depth;
+        route.prefix   = node.prefix;
+        route.length   = node.depth;
         route.next_hop = node.next_hop;
         current[LevelRoute].routes.push_back(route);
-        has_default = 1'b1;
+        has_default   = 1'b1;
         default_route = route;
       end
       for (int side = 0; side < 2; side++)
-        if (node.child[side] != null) collect(node.child[side], current, has_default, default_route);
+      if (node.child[side] != null) collect(node.child[side], current, has_default, default_route);
     endfunction
 
     // Build the tree of a route set, or return null when it cannot be built
@@ -734,7 +733,7 @@ package cay_route_tb_pkg;
       building = new();
       building.start_level = LevelRoute;
       for (int level = LevelRoute - 1; level >= 1; level--)
-        if (root.open_count[level] > 0) building.start_level = level;
+      if (root.open_count[level] > 0) building.start_level = level;
       root.top = building.start_level;
       none.prefix = '0;
       none.length = 0;
@@ -752,7 +751,7 @@ package cay_route_tb_pkg;
       int unsigned span;
       span = length > pivot ? length - pivot : 0;
       if (span > SuffixWidth) span = SuffixWidth;
-      keep = span == 0 ? '0 : ~(SuffixWidth'(0)) << (SuffixWidth - span);
+      keep  = span == 0 ? '0 : ~(SuffixWidth'(0)) << (SuffixWidth - span);
       noise = junk ? {$urandom(), $urandom()} : '0;
       return (window_of(prefix, pivot) & keep) | (noise & ~keep);
     endfunction
@@ -761,17 +760,16 @@ package cay_route_tb_pkg;
       image_t image;
       int unsigned entries;
       entries = level_entries(bucket.level);
-      image = '0;
-      if (junk)
-        for (int i = 0; i < UpperWordBits / 32; i++) image[32*i+:32] = $urandom();
+      image   = '0;
+      if (junk) for (int i = 0; i < UpperWordBits / 32; i++) image[32*i+:32] = $urandom();
       for (int unsigned e = 0; e < entries; e++) begin
         cay_route_entry_t entry;
         entry = image[88*e+:88];
         if (e < bucket.entry_count()) begin
           if (bucket.level == LevelRoute) begin
             entry.length = LengthWidth'(bucket.routes[e].length);
-            entry.suffix = suffix_of(bucket.routes[e].prefix, bucket.routes[e].length,
-                                     bucket.pivot);
+            entry.suffix =
+                suffix_of(bucket.routes[e].prefix, bucket.routes[e].length, bucket.pivot);
             entry.payload = bucket.routes[e].next_hop;
           end else begin
             cay_route_bucket child;
@@ -790,7 +788,8 @@ package cay_route_tb_pkg;
 
     // Mark new buckets whose content differs from the old tree, and those above them
     local function bit mark(cay_route_bucket bucket, cay_route_tree old);
-      bucket.dirty = !old.buckets.exists(bucket.key) || !bucket.same_content(old.buckets[bucket.key]);
+      bucket.dirty = !old.buckets.exists(bucket.key) ||
+          !bucket.same_content(old.buckets[bucket.key]);
       bucket.below_dirty = 1'b0;
       foreach (bucket.children[i]) if (mark(bucket.children[i], old)) bucket.below_dirty = 1'b1;
       return bucket.dirty || bucket.below_dirty;
@@ -810,8 +809,7 @@ package cay_route_tb_pkg;
 
     // Plan a change as bottom-up writes into free buckets and one link, and commit it to
     // the host's own state. Returns 0 and changes nothing when it cannot be placed.
-    function bit plan(cay_route_change change, ref write_op_t ops[$],
-                      ref int unsigned freed[$]);
+    function bit plan(cay_route_change change, ref write_op_t ops[$], ref int unsigned freed[$]);
       cay_route_table table_new;
       cay_route_tree old;
       cay_route_tree tree;
@@ -835,8 +833,7 @@ package cay_route_tb_pkg;
             table_new.add(change.keys[i][AddrWidth-1:0], change.keys[i][AddrWidth+:LengthWidth],
                           change.hops[i]);
           else
-            table_new.remove(change.keys[i][AddrWidth-1:0],
-                             change.keys[i][AddrWidth+:LengthWidth]);
+            table_new.remove(change.keys[i][AddrWidth-1:0], change.keys[i][AddrWidth+:LengthWidth]);
         end
       end
       old = trees.exists(change.vrf) ? trees[change.vrf] : null;
@@ -845,15 +842,16 @@ package cay_route_tb_pkg;
       if (table_new == null) begin
         if (old != null) begin
           write_op_t op;
-          op.kind = OpVrf;
-          op.vrf = change.vrf;
+          op.kind  = OpVrf;
+          op.vrf   = change.vrf;
           op.valid = 1'b0;
           op.level = 1;
           op.index = 0;
           op.image = '0;
           ops.push_back(op);
           foreach (old.buckets[key]) begin
-            freed.push_back(cay_route_memory::slot_of(old.buckets[key].level, old.buckets[key].index));
+            freed.push_back(cay_route_memory::slot_of(old.buckets[key].level, old.buckets[key].index
+                            ));
           end
         end
         memory_commit(ops, freed);
@@ -888,10 +886,10 @@ package cay_route_tb_pkg;
           branches = 0;
           down = null;
           foreach (link.children[i])
-            if (link.children[i].dirty || link.children[i].below_dirty) begin
-              branches++;
-              down = link.children[i];
-            end
+          if (link.children[i].dirty || link.children[i].below_dirty) begin
+            branches++;
+            down = link.children[i];
+          end
           if (branches != 1) break;
           if (!old.buckets.exists(down.key)) break;
           link = down;
@@ -917,12 +915,12 @@ package cay_route_tb_pkg;
         return 1'b1;
       end
       for (int unsigned level = 1; level <= LevelRoute; level++)
-        if (need[level] > free_count(level)) begin
-          reason = $sformatf("level %0d needs %0d free buckets, %0d left", level, need[level],
-                             free_count(level));
-          changes_rejected++;
-          return 1'b0;
-        end
+      if (need[level] > free_count(level)) begin
+        reason = $sformatf("level %0d needs %0d free buckets, %0d left", level, need[level],
+                           free_count(level));
+        changes_rejected++;
+        return 1'b0;
+      end
 
       // Keep every unchanged bucket in its place
       foreach (tree.buckets[key]) begin
@@ -930,8 +928,8 @@ package cay_route_tb_pkg;
         bucket = tree.buckets[key];
         if (bucket.write) continue;
         if (old == null || !old.buckets.exists(key) || (bucket.dirty && bucket != link)) begin
-          reason = $sformatf("internal: unchanged bucket L%0d P%0d has no old place",
-                             bucket.level, bucket.pivot);
+          reason = $sformatf("internal: unchanged bucket L%0d P%0d has no old place", bucket.level,
+                             bucket.pivot);
           changes_rejected++;
           return 1'b0;
         end
@@ -973,7 +971,7 @@ package cay_route_tb_pkg;
       end
       begin
         write_op_t op;
-        op.vrf = change.vrf;
+        op.vrf   = change.vrf;
         op.valid = 1'b1;
         if (vrf_write) begin
           op.kind  = OpVrf;
@@ -982,7 +980,7 @@ package cay_route_tb_pkg;
           op.image = '0;
         end else begin
           link.index = old.buckets[link.key].index;
-          op.kind  = OpBucket;
+          op.kind = OpBucket;
           op.level = link.level;
           op.index = link.index;
           op.image = encode(link);
@@ -994,7 +992,7 @@ package cay_route_tb_pkg;
       if (writes > bucket_writes_max) bucket_writes_max = writes;
 
       memory_commit(ops, freed);
-      trees[change.vrf] = tree;
+      trees[change.vrf]  = tree;
       routes[change.vrf] = table_new;
       changes_planned++;
       return 1'b1;
@@ -1029,23 +1027,24 @@ package cay_route_tb_pkg;
         cay_route_bucket bucket;
         bucket = tree.buckets[key];
         if (bucket.entry_count() > level_entries(bucket.level))
-          return $sformatf("L%0d P%0d holds %0d entries", bucket.level, bucket.pivot,
-                           bucket.entry_count());
+          return $sformatf(
+              "L%0d P%0d holds %0d entries", bucket.level, bucket.pivot, bucket.entry_count()
+          );
         if (bucket.level == LevelRoute) begin
           foreach (bucket.routes[i])
-            if (bucket.routes[i].length > bucket.pivot + SuffixReach)
-              return $sformatf("route /%0d in bucket P%0d", bucket.routes[i].length,
-                               bucket.pivot);
+          if (bucket.routes[i].length > bucket.pivot + SuffixReach)
+            return $sformatf("route /%0d in bucket P%0d", bucket.routes[i].length, bucket.pivot);
         end else begin
           if (bucket.children.size() == 0 ||
               bucket.children[$].pivot != bucket.pivot ||
               bucket.children[$].prefix != bucket.prefix)
             return $sformatf("L%0d P%0d has no default child", bucket.level, bucket.pivot);
           foreach (bucket.children[i])
-            if (bucket.children[i].pivot > bucket.pivot + SuffixReach ||
+          if (bucket.children[i].pivot > bucket.pivot + SuffixReach ||
                 bucket.children[i].pivot < bucket.pivot)
-              return $sformatf("L%0d P%0d holds child P%0d", bucket.level, bucket.pivot,
-                               bucket.children[i].pivot);
+            return $sformatf(
+                "L%0d P%0d holds child P%0d", bucket.level, bucket.pivot, bucket.children[i].pivot
+            );
         end
       end
       if (tree.start_level == LevelRoute && tree.root.pivot != 0)

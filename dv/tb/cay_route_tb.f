@@ -1,0 +1,3 @@
++incdir+.
+cay_route_tb_pkg.sv
+cay_route_tb.sv

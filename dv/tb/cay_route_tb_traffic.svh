@@ -1,0 +1,423 @@
+// Key source, result sink and scoreboard
+
+// Models
+cay_route_host host;
+cay_route_ref ref_model;
+
+// Source controls
+bit source_on = 1'b0;
+int unsigned source_gap_percent = 0;
+int unsigned source_vrfs[$];
+route_t source_pool[int unsigned][$];
+cay_route_key_t key_script[$];
+logic [TagWidth-1:0] next_tag = '0;
+
+// Sink controls
+int unsigned sink_ready_percent = 100;
+
+// Source and sink figures
+longint unsigned keys_accepted = 0;
+longint unsigned ready_low_cycles = 0;
+longint unsigned results_taken = 0;
+
+// Change windows
+typedef struct {
+  int unsigned id;
+  longint unsigned opened;
+  longint unsigned closed;
+  bit open;
+  bit exact;
+  longint unsigned link_cycle;
+  bit link_known;
+  bit new_seen;
+  longint unsigned new_first;
+  longint unsigned old_last;
+  int unsigned keys;
+  int unsigned keys_old;
+  int unsigned keys_new;
+} window_t;
+
+window_t windows[int unsigned];
+int unsigned window_next = 1;
+int unsigned window_current = 0;
+bit window_switched[int unsigned][logic [VrfWidth+AddrWidth-1:0]];
+longint unsigned slot_cycles[$];
+bit key_ready_seen = 1'b0;
+
+// Expected results, in key order
+typedef struct {
+  cay_route_key_t key;
+  longint unsigned accepted;
+  answer_t old_answer;
+  answer_t new_answer;
+  int unsigned window;
+} expect_t;
+
+typedef struct {
+  expect_t expected;
+  answer_t seen;
+} deferred_t;
+
+expect_t sb_queue[$];
+deferred_t sb_deferred[int unsigned][$];
+
+// Scoreboard figures and hooks
+bit sb_accept_error = 1'b0;
+longint unsigned sb_keys = 0;
+longint unsigned sb_results = 0;
+longint unsigned sb_status_count[4];
+longint unsigned sb_latency_checked = 0;
+longint unsigned sb_latency_max = 0;
+longint unsigned sb_window_keys = 0;
+longint unsigned sb_last_handshake = 0;
+bit sb_any_handshake = 1'b0;
+bit ready_history[longint unsigned];
+
+function automatic void tb_init();
+  host = new();
+  ref_model = new();
+  key_valid = 1'b0;
+  key = '0;
+  result_ready = 1'b0;
+  awvalid = 1'b0;
+  wvalid = 1'b0;
+  arvalid = 1'b0;
+  bready = 1'b0;
+  rready = 1'b0;
+  awaddr = '0;
+  wdata = '0;
+  araddr = '0;
+  staged_forget();
+endfunction
+
+// Reload the source's routes from the reference
+function automatic void source_refresh();
+  source_pool.delete();
+  foreach (ref_model.tables[vrf]) begin
+    route_t list[$];
+    ref_model.tables[vrf].list(list);
+    source_pool[vrf] = list;
+  end
+endfunction
+
+function automatic void send_key(int unsigned vrf, addr_t addr);
+  cay_route_key_t item;
+  item.tag  = '0;
+  item.vrf  = VrfWidth'(vrf);
+  item.addr = addr;
+  key_script.push_back(item);
+endfunction
+
+// Next key: scripted first, then drawn from the route set
+function automatic cay_route_key_t draw_key();
+  cay_route_key_t item;
+  int unsigned vrf;
+  if (key_script.size() != 0) item = key_script.pop_front();
+  else begin
+    vrf = source_vrfs.size() ? source_vrfs[$urandom_range(source_vrfs.size()-1)] : 0;
+    item.vrf = VrfWidth'(vrf);
+    if (source_pool.exists(vrf) && source_pool[vrf].size() != 0 && $urandom_range(9) != 0) begin
+      route_t route;
+      route = source_pool[vrf][$urandom_range(source_pool[vrf].size()-1)];
+      item.addr = address_near(route.prefix, route.length, $urandom_range(7));
+    end else item.addr = {$urandom(), $urandom(), $urandom(), $urandom()};
+  end
+  item.tag = next_tag++;
+  return item;
+endfunction
+
+// Key source: valid is held until its key is taken
+always @(posedge clk or negedge rst_n) begin : key_source
+  if (!rst_n) begin
+    key_valid <= 1'b0;
+  end else begin
+    bit taken;
+    taken = key_valid && key_ready;
+    if (taken || !key_valid) begin
+      if (source_on && (source_gap_percent == 0 || $urandom_range(99) >= source_gap_percent)) begin
+        key_valid <= 1'b1;
+        key <= draw_key();
+      end else key_valid <= 1'b0;
+    end
+  end
+end
+
+// Result sink
+always @(posedge clk or negedge rst_n) begin : result_sink
+  if (!rst_n) result_ready <= 1'b0;
+  else result_ready <= sink_ready_percent >= 100 || $urandom_range(99) < sink_ready_percent;
+end
+
+// Change windows, declared by the host around each change
+function automatic int unsigned window_open(bit exact);
+  window_t window;
+  window = '{default: 0};
+  window.id = window_next++;
+  window.opened = cycle;
+  window.open = 1'b1;
+  window.exact = exact && sink_ready_percent >= 100;
+  windows[window.id] = window;
+  window_current = window.id;
+  return window.id;
+endfunction
+
+// Close a window; with the sink always ready its link is the last slot cycle in it
+function automatic void window_close(int unsigned id);
+  windows[id].open = 1'b0;
+  windows[id].closed = cycle;
+  window_current = 0;
+  if (windows[id].exact) begin
+    foreach (slot_cycles[i])
+    if (slot_cycles[i] >= windows[id].opened && slot_cycles[i] <= cycle) begin
+      windows[id].link_cycle = slot_cycles[i];
+      windows[id].link_known = 1'b1;
+    end
+    if (!windows[id].link_known) fail($sformatf("change %0d: no slot cycle seen", id));
+  end
+  slot_cycles.delete();
+  if (sb_deferred.exists(id)) begin
+    foreach (sb_deferred[id][i]) judge_window(sb_deferred[id][i].expected, sb_deferred[id][i].seen);
+    sb_deferred.delete(id);
+  end
+endfunction
+
+function automatic string answer_text(answer_t answer);
+  return $sformatf("%0s hop %0d /%0d", answer.status.name(), answer.next_hop, answer.length);
+endfunction
+
+// A key inside a window: old or new, one switch per address and one link per change
+function automatic void judge_window(expect_t expected, answer_t seen);
+  window_t window;
+  bit is_old;
+  bit is_new;
+  logic [VrfWidth+AddrWidth-1:0] where;
+  window = windows[expected.window];
+  is_old = seen == expected.old_answer;
+  is_new = seen == expected.new_answer;
+  where  = {expected.key.vrf, expected.key.addr};
+  sb_window_keys++;
+  windows[expected.window].keys++;
+  if (!is_old && !is_new) begin
+    fail($sformatf(
+         "change %0d: key vrf %0d %032h accepted %0d got %s, old %s, new %s",
+         window.id,
+         expected.key.vrf,
+         expected.key.addr,
+         expected.accepted,
+         answer_text(
+             seen
+         ),
+         answer_text(
+             expected.old_answer
+         ),
+         answer_text(
+             expected.new_answer
+         )
+         ));
+    return;
+  end
+  if (is_old && is_new) return;
+  if (window.link_known) begin
+    if (is_old && expected.accepted > window.link_cycle || is_new && expected.accepted < window.link_cycle)
+      fail($sformatf(
+           "change %0d: key accepted %0d, link slot %0d, got the %0s answer %s",
+           window.id,
+           expected.accepted,
+           window.link_cycle,
+           is_old ? "old" : "new",
+           answer_text(
+               seen
+           )
+           ));
+  end
+  if (is_new) begin
+    windows[expected.window].keys_new++;
+    if (!window.new_seen || expected.accepted < window.new_first)
+      windows[expected.window].new_first = expected.accepted;
+    windows[expected.window].new_seen = 1'b1;
+    window_switched[expected.window][where] = 1'b1;
+  end else begin
+    windows[expected.window].keys_old++;
+    windows[expected.window].old_last = expected.accepted;
+    if (window_switched.exists(expected.window) && window_switched[expected.window].exists(where))
+      fail($sformatf(
+           "change %0d: vrf %0d %032h switched back to the old answer (accepted %0d)",
+           window.id,
+           expected.key.vrf,
+           expected.key.addr,
+           expected.accepted
+           ));
+    else if (window.new_seen && expected.accepted > window.new_first)
+      fail($sformatf(
+           "change %0d: key accepted %0d got the old answer after a key accepted %0d got the new one",
+           window.id,
+           expected.accepted,
+           window.new_first
+           ));
+  end
+endfunction
+
+// Compare one result with its key's expectation
+function automatic void judge(expect_t expected, cay_route_result_t seen_result,
+                              longint unsigned taken);
+  answer_t seen;
+  longint unsigned due;
+  seen.status   = seen_result.status;
+  seen.next_hop = seen_result.next_hop;
+  seen.length   = seen_result.length;
+  sb_results++;
+  sb_status_count[seen_result.status]++;
+  if (seen_result.tag != expected.key.tag)
+    fail($sformatf(
+         "result tag %0d, expected %0d (key vrf %0d %032h accepted %0d)",
+         seen_result.tag,
+         expected.key.tag,
+         expected.key.vrf,
+         expected.key.addr,
+         expected.accepted
+         ));
+
+  // Latency
+  due = expected.accepted + Latency;
+  if (taken < due)
+    fail($sformatf(
+         "result of key accepted %0d taken at %0d, before %0d cycles",
+         expected.accepted,
+         taken,
+         Latency
+         ));
+  else if (taken == due) sb_latency_checked++;
+  else if ((!sb_any_handshake || sb_last_handshake < due) && ready_history.exists(
+          due
+      ) && ready_history[due]) begin
+    sb_latency_checked++;
+    fail($sformatf(
+         "result of key accepted %0d taken at %0d, %0d cycles, with the queue empty and the sink ready",
+         expected.accepted,
+         taken,
+         taken - expected.accepted
+         ));
+  end
+  if (taken - expected.accepted > sb_latency_max) sb_latency_max = taken - expected.accepted;
+
+  if (sb_accept_error && seen.status == StatusError) return;
+  if (expected.window != 0) begin
+    if (windows[expected.window].open) sb_deferred[expected.window].push_back('{expected, seen});
+    else judge_window(expected, seen);
+    return;
+  end
+  if (seen != expected.old_answer)
+    fail($sformatf(
+         "key vrf %0d %032h accepted %0d got %s, expected %s",
+         expected.key.vrf,
+         expected.key.addr,
+         expected.accepted,
+         answer_text(
+             seen
+         ),
+         answer_text(
+             expected.old_answer
+         )
+         ));
+endfunction
+
+// Monitor both streams at each clock edge
+always @(posedge clk or negedge rst_n) begin : scoreboard
+  if (!rst_n) begin
+    sb_queue.delete();
+    slot_cycles.delete();
+    ready_history.delete();
+    sb_any_handshake = 1'b0;
+  end else begin
+    ready_history[cycle] = result_ready;
+    if (ready_history.exists(cycle - 200)) ready_history.delete(cycle - 200);
+    if (!key_ready && key_ready_seen) begin
+      ready_low_cycles++;
+      if (window_current != 0) slot_cycles.push_back(cycle);
+    end
+    if (key_valid && key_ready) begin
+      expect_t expected;
+      expected.key = key;
+      expected.accepted = cycle;
+      expected.old_answer = ref_model.lookup(key.vrf, key.addr);
+      expected.window = window_current;
+      expected.new_answer = window_current != 0 ? ref_model.lookup_new(key.vrf, key.addr) :
+          expected.old_answer;
+      sb_queue.push_back(expected);
+      sb_keys++;
+      keys_accepted++;
+    end
+    if (result_valid && result_ready) begin
+      results_taken++;
+      if (sb_queue.size() == 0)
+        fail($sformatf("result tag %0d with no key outstanding", result.tag));
+      else judge(sb_queue.pop_front(), result, cycle);
+      sb_last_handshake = cycle;
+      sb_any_handshake  = 1'b1;
+    end
+  end
+end
+
+// Result held while it waits
+bit result_held = 1'b0;
+cay_route_result_t result_last;
+
+always @(posedge clk or negedge rst_n) begin : stream_rules
+  if (!rst_n) begin
+    result_held <= 1'b0;
+    key_ready_seen <= 1'b0;
+  end else begin
+    if (key_ready) key_ready_seen <= 1'b1;
+    if (result_held && !result_valid) fail("result_valid_o fell without a handshake");
+    if (result_held && result_valid && result != result_last)
+      fail("result_o changed while it waited");
+    result_held <= result_valid && !result_ready;
+    result_last <= result;
+  end
+end
+
+// Stop the source and wait for every result
+task automatic drain(int unsigned max_cycles = 20000);
+  int unsigned waited;
+  source_on = 1'b0;
+  @(posedge clk);
+  while (key_valid) @(posedge clk);
+  waited = 0;
+  while (sb_queue.size() != 0 && waited < max_cycles) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(sb_queue.size() == 0, $sformatf(
+        "%0d results missing after %0d cycles", sb_queue.size(), waited));
+  wait_cycles(40);
+  check(!result_valid, "result valid with no key outstanding");
+endtask
+
+function automatic void sb_report();
+  note($sformatf(
+       "scoreboard: %0d keys, %0d results (HIT %0d, NO_ROUTE %0d, NO_VRF %0d, ERROR %0d), %0d in change windows",
+       sb_keys,
+       sb_results,
+       sb_status_count[0],
+       sb_status_count[1],
+       sb_status_count[2],
+       sb_status_count[3],
+       sb_window_keys
+       ));
+  note($sformatf(
+       "latency: %0d keys checked at exactly %0d cycles, longest %0d",
+       sb_latency_checked,
+       Latency,
+       sb_latency_max
+       ));
+  note($sformatf(
+       "host: %0d changes, %0d rejected, %0d bucket writes (max %0d per change), %0d DATA writes, %0d skipped as staged, %0d slot commands",
+       host.changes_planned,
+       host.changes_rejected,
+       host.bucket_writes,
+       host.bucket_writes_max,
+       data_writes,
+       data_writes_skipped,
+       slot_commands
+       ));
+endfunction
