@@ -110,14 +110,15 @@ module cay_route_tb;
   `include "cay_route_tb_tests.svh"
   `include "cay_route_tb_tests_directed.svh"
 
-  // Reset, held for a few cycles and released after a clock edge
+  // Reset, held for a few cycles and released between clock edges
   task automatic apply_reset(int unsigned hold = 5);
     #1;
     rst_n = 1'b0;
     reset_count++;
     repeat (hold) @(posedge clk);
-    rst_n <= 1'b1;
-    reset_release_cycle = cycle + 1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    reset_release_cycle = cycle;
     fifo_room_reset();
     staged_forget();
   endtask

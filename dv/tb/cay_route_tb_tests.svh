@@ -295,7 +295,7 @@ task automatic test_churn_small();
   bit ok;
   changes = 300;
   void'($value$plusargs("CHANGES=%d", changes));
-  vrfs = '{10, 11, 12};
+  vrfs = '{10, 10, 10, 11, 12};
   traffic_start(vrfs, 0, 75);
   vrf_load(10, make_table(3000, 8, 128, 0), ok);
   vrf_load(11, make_table(30, 1, 64, 5000), ok);
@@ -533,9 +533,10 @@ task automatic test_first_keys();
   void'(axi_post(RegIrqEnable, 32'h3f));
   waited = 0;
   early  = 1'b0;
+  @(negedge clk);
   while (!key_ready && waited < InitCycles) begin
-    @(posedge clk);
     if (awready || wready || arready) early = 1'b1;
+    @(negedge clk);
     waited++;
   end
   note($sformatf("key_ready_o rose %0d cycles after reset", waited));
