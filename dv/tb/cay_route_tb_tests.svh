@@ -86,6 +86,24 @@ task automatic test_basic();
        ));
   check(bucket_pivot_of(2, 128'h2001_0db8_0001_0002_0000_0000_0000_0001, 128) == 64,
         "the /128 route is not at P + 64 of its bucket");
+  // Reject a change that finds no free bucket, and leave everything as it was
+  begin
+    longint unsigned commands_before;
+    int unsigned routes_before;
+    bit ok;
+    host.limit[LevelRoute] = host.used[LevelRoute];
+    commands_before = slot_commands + data_writes;
+    routes_before = ref_model.tables[4].size();
+    route_announce(4, '0, 1, 16'd55, ok);
+    note($sformatf(
+         "change without a free route bucket: %0s (%0s)", ok ? "accepted" : "rejected", host.reason
+         ));
+    check(!ok, "a change with no free route bucket was not rejected");
+    check(slot_commands + data_writes == commands_before, "a rejected change sent commands");
+    check(ref_model.tables[4].size() == routes_before && !host.routes[4].has('0, 1),
+          "a rejected change altered the route set");
+    host.limit[LevelRoute] = RouteBuckets;
+  end
   for (int unsigned vrf = 0; vrf <= 4; vrf++) begin
     send_key(vrf, '0);
     send_key(vrf, '1);
