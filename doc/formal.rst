@@ -48,8 +48,9 @@ proofs. A proof passes only when SymbiYosys reports PASS. A counterexample, an
 undecided induction step, a crash or a time-out (30 minutes, or
 ``FORMAL_TIMEOUT`` seconds) is a failure, and the script then exits non-zero.
 The proofs run side by side, one per core (``FORMAL_JOBS`` sets the count).
-In the last ``make formal``, in ``.ci/run`` on six cores at ``nice`` 10 beside
-``make test``, all six proofs passed in 512 s. Wall time depends mostly on the
+In a ``make formal`` in ``.ci/run`` on six cores at ``nice`` 10 beside
+``make test``, before the route proofs were added, all six classifier proofs
+passed in 512 s. Wall time depends mostly on the
 load, so the table also gives the process time that SymbiYosys reported for
 each proof in an earlier run of the same proofs on a loaded machine.
 
@@ -446,3 +447,323 @@ Note that Verilator 5.052 does not report a failure of a property whose
 antecedent spans several cycles and whose consequent is an ``||`` (for example
 ``a [*2] |=> (!a || b)``). The SVA in these wrappers therefore write such
 consequents as ``!(x && y)``.
+
+Route lookup proofs
+-------------------
+
+Three more proofs cover the route lookup's register window, update engine and
+key front end. They follow the setup above: reset is asserted in the first
+cycle and free after it (``cay_formal_reset.svh``), the RTL is read with
+``SYNTHESIS`` defined, and helper registers in each wrapper make every property
+a single expression. Every route property is written once, as a concurrent
+assertion of that expression, and the test ``route_formal_sim`` runs the same
+lines in Verilator. Only the command FIFO order checks of the window wrapper
+run in simulation alone (see `Route register window`_).
+
+In the last ``make formal`` (``FORMAL_JOBS=2``, on the shared machine beside
+other builds), all nine proofs passed. These are the route proofs, with the
+wall time that the script printed and the process time that SymbiYosys
+reported:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Engine
+     - Depth
+     - Sizes
+     - ``make formal``, wall time (process time)
+   * - ``cay_route_window``
+     - ``cay_route_window``
+     - abc pdr
+     - Unbounded
+     - Full size, 64-entry command FIFO
+     - PASS, 5 s (2 s)
+   * - ``cay_route_engine``
+     - ``cay_route_engine``
+     - abc pdr
+     - Unbounded
+     - Full size, form check cut, slot done within 4 cycles
+     - PASS, 12 s (9 s)
+   * - ``cay_route_frontend``
+     - ``cay_route_frontend``
+     - abc pdr
+     - Unbounded
+     - Full size, 64 credits, VRF table RAM cut
+     - PASS, 1 s (under 1 s)
+
+A cut replaces the outputs of a submodule with free inputs (Yosys
+``cutpoint``), so the proof holds for every value that the submodule could
+return.
+
+Route register window
+~~~~~~~~~~~~~~~~~~~~~
+
+The wrapper ``cay_route_window_props`` holds the same AXI4-Lite timing model
+as the classifier's window wrapper, with the route register map: five
+two-entry queues stepped through ``cay_queue_step.svh``, a count of command
+FIFO entries from the CMD and DATA writes that execute, the entries that the
+engine pops and the flushes, and a dropped CMD or DATA write while the count is
+64. It also models the read-back valid flag and PARITY_WHERE from the rules of
+the interface specification. It reads ``status_q``, ``irq_enable_q``,
+``where_q``, ``readback_valid_q``, ``fifo_count`` and ``head_valid_q`` inside
+the window.
+
+The AXI inputs, the engine errors, the parity errors and their locations and
+the read-back done pulse are free. The wrapper assumes that ``init_done_i`` is
+low in reset and stays high once it has risen, as for the classifier, and
+that the engine pops only while ``cmd_valid_o`` is high and ``flush_o`` is low,
+which the engine proof shows (``PopNeedsEntry_P``, ``NoPopInFlush_P``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``AddressReady_P``, ``ValueReady_P``, ``ReadReady_P``
+     - ``awready``, ``wready`` and ``arready`` are high exactly while the
+       window is open and fewer than two requests of their channel wait
+   * - ``QueueRoom_P`` (one per model queue)
+     - No request or response arrives at a full model queue unless an entry
+       leaves it in the same cycle
+   * - ``WriteAnswered_P``, ``ReadAnswered_P``
+     - ``bvalid`` and ``rvalid`` are high exactly while a response waits in
+       the model, so every accepted request gets one response, in order
+   * - ``WriteResponse_P``, ``ReadResponse_P``
+     - ``bresp`` and ``rresp`` are SLVERR exactly for an unmapped, unaligned
+       or read-only address and for a dropped CMD or DATA write
+   * - ``WriteResponseHeld_P``, ``ReadResponseHeld_P``
+     - A response that was offered and not taken is offered again in the
+       next cycle with the same response and checked read bits
+   * - ``ReadStatusValue_P``
+     - A read of STATUS returns STATUS as it was at the start of the read's
+       execute cycle
+   * - ``FifoCountMatches_P``
+     - The count that FIFO_FREE reports equals the model's count
+   * - ``HeadOnlyWhenCounted_P``, ``HeadRefilled_P``
+     - ``cmd_valid_o`` is high only while the count is nonzero, and it is
+       high in every cycle after one that ended with an entry left in the FIFO
+   * - ``OverflowOnDrop_P``
+     - A dropped CMD or DATA write sets STATUS overflow
+   * - ``FlushOnErrorClear_P``
+     - ``flush_o`` is high exactly when a STATUS write executes with a one in
+       bits 4:0 where STATUS holds a command error
+   * - ``HaltOnError_P``
+     - ``halt_o`` is high exactly while a command error bit is set
+   * - ``SetWinsOverClear_P``, ``ClearTakesEffect_P``
+     - A hardware set of a STATUS bit in the execute cycle of its clear leaves
+       it set, and a cleared bit that no hardware sets is clear
+   * - ``WhereCaptured_P``
+     - PARITY_WHERE takes the location of a parity error while the parity bit
+       is clear and of one that meets the bit's clear, and holds otherwise
+   * - ``ReadbackValid_P``
+     - Read-back valid is cleared by every executing CMD write of READ_BUCKET
+       or READ_VRF, dropped ones included, and otherwise set by a read-back
+       done
+   * - ``IrqEnableWritten_P``, ``IrqMatchesStatus_P``
+     - An IRQ_ENABLE write loads its data, and ``irq_o`` equals
+       ``(STATUS & IRQ_ENABLE) != 0`` in every cycle
+   * - ``NoReadyInReset_P``, ``NoValidInReset_P``, ``NoReadyBeforeInit_P``
+     - No AXI ready or valid output is high in reset, and no ready before init
+       done
+
+``cmd_valid_o`` rises one cycle after a push into an empty FIFO, because the
+window refills its head register from the queue behind it. The count, and so
+FIFO_FREE and ENGINE busy, includes the entry from the cycle after the push.
+The checked read bits are bits 5:0 in the proof and the whole word in
+simulation, as for the classifier.
+
+Before the proof, the same run elaborates ``cay_route_window`` alone and makes
+the classifier's two structural checks: no AXI input reaches any output of the
+window without passing a flop, and no gate lies between an AXI output and its
+flop.
+
+The wrapper also follows one command FIFO entry, the one pushed with bit 0 of
+its value set, through the 63-entry queue and the head register, and checks
+that it leaves at its place in push order and that no other entry leaves with
+that bit (``MarkInside_P``, ``MarkInOrder_P``, ``MarkAtHead_P``,
+``MarkInQueue_P``, ``QueuePointers_P``). These run in simulation only. In the
+proof, pdr did not converge on them at the full depth in 12 minutes, even with
+the place of the mark in every queue entry asserted as a helper. The order of
+``cay_fifo`` itself is proved at depth 4 by the FIFO proof.
+
+Route update engine
+~~~~~~~~~~~~~~~~~~~
+
+The wrapper ``cay_route_engine_props`` leaves the FIFO head, ``halt_i`` and
+``flush_i`` free, so the head may change without a pop and a flush may come
+without a halt. ``slot_done_i`` is free, with two assumptions: it is high only
+while a request is outstanding, that is from the cycle after ``slot_req_o``
+until the done, and it comes at the latest 4 cycles after the request
+(``DoneBound``). The wrapper decodes each popped entry by the command table of
+the interface specification, independently of the engine's decode, and checks
+its outcome in the next cycle. A pop counts as taken under halt when
+``halt_i`` is high, when the engine reported an error in the cycle before, or
+when a form failure is found in the pop cycle, because STATUS and ``halt_o``
+rise only after the error reaches the window. The form check is cut, so every
+WRITE_BUCKET can pass or fail it. The form rules themselves are checked by the
+route tests. The staging buffer is read at one word (``CheckedWord`` 5), and
+the other words have the same logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``PopNeedsEntry_P``, ``NoPopInFlush_P``
+     - The engine pops only a valid head and never in a flush cycle
+   * - ``DiscardCounted_P``
+     - An entry popped under halt, DATA included, sets the discarded error
+       and loads nothing
+   * - ``DataStaged_P``
+     - A DATA entry popped without halt writes its staging word and sets no
+       error
+   * - ``InvalidCounted_P``, ``RangeCounted_P``
+     - An invalid opcode sets the invalid command error alone, and an index
+       at or above the level's bucket count (bucket commands, and WRITE_VRF
+       with valid set) the range error alone, without a load
+   * - ``StartLoadsOrFails_P``
+     - Any other command sets no error and in the next cycle loads its
+       target, meets a flush or is a WRITE_BUCKET whose form failed
+   * - ``FormFailCounted_P``
+     - The invalid bucket error is set exactly for a WRITE_BUCKET that
+       neither loaded nor met a flush
+   * - ``ErrorsFromPops_P``
+     - The discarded, invalid command and range errors come only from a pop
+   * - ``LoadFromStart_P``
+     - A load comes only from a command started in the cycle before and
+       never in a flush, so nothing popped under halt or before a flush is
+       loaded
+   * - ``LoadOneTarget_P``, ``LoadCarriesCommand_P``
+     - A load pulses exactly the target table's ``slot_load_o`` bit, with the
+       command's operation and bucket index or VRF on ``slot_o``
+   * - ``OneInFlight_P``
+     - No load while a slot command is in flight, from its load to its done
+   * - ``SlotCommandWaits_P``
+     - A slot command that would start is not popped while a slot command is
+       in flight or in its load cycle
+   * - ``RequestAfterLoad_P``
+     - ``slot_req_o`` is high exactly in the cycle after each load
+   * - ``HeadPoppedInTime_P``
+     - The head waits at most 6 cycles (``DoneBound`` + 2) for its pop, with
+       no flush
+
+Together these show that every popped entry is executed or counted as
+discarded, apart from a started command that a flush drops, as the interface
+specification allows. The bound of 6 cycles is tight. A run with a bound of 5
+ends in a counterexample in which the head waits behind a load, its request
+and a done 4 cycles later. The proof leaves out the read-back register, the
+parity and data of the slot word, the busy flag and the VRF clear after reset,
+which the route tests check.
+
+Route key admission
+~~~~~~~~~~~~~~~~~~~
+
+The wrapper ``cay_route_frontend_props`` counts keys accepted and not yet
+returned, and it cuts the VRF table RAM, because no property reads a stored
+entry. It holds ``clk_i`` low and declocks the slot register's gate, as the
+engine proofs do. The assumptions are these:
+
+* Init done is low in reset, stays high once it has risen, and the VRF clear
+  is never high together with it.
+* A credit comes back only for a key that is out.
+* A VRF table load comes only while no VRF slot command is in flight and with
+  no slot request in its cycle or the one before, its request follows in the
+  next cycle, and no other request comes until its done. The engine proof
+  shows the request timing and the one command in flight.
+
+Requests for the other tables are free apart from these rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``OutstandingBounded_P``, ``AcceptHasCredit_P``
+     - No more than 64 keys are out, and no key is accepted while 64 are out
+   * - ``CreditsMatch_P``
+     - The credit register plus the keys out equals 64, so the credits never
+       exceed 64 nor go negative
+   * - ``ReadyLowInSlot_P``
+     - ``key_ready_o`` is low in the cycle after every ``slot_req_i``
+   * - ``ReadyWhenPlaceLeft_P``
+     - ``key_ready_o`` is high in every cycle after init done that is not a
+       slot and in which fewer than 64 keys are out
+   * - ``ReadyLowInReset_P``, ``NoReadyBeforeInit_P``
+     - ``key_ready_o`` is low in reset and rises only in the cycle after init
+       done
+   * - ``KeyAtWalk_P``
+     - ``walk_o`` carries a key exactly 4 cycles (``AtLevel1``) after each
+       accept
+   * - ``MarkerAtWalk_P``
+     - ``walk_o`` carries a slot marker exactly 5 cycles after each
+       ``slot_req_i``, as a key accepted in the slot cycle would be
+   * - ``KeyOrMarker_P``
+     - No walk record is both a key and a marker
+   * - ``SlotDoneInTime_P``
+     - ``slot_done_o`` pulses exactly 4 cycles after the request of each VRF
+       table slot command, in the cycle after its access at ``AtVrf``
+
+The proof leaves out the walk record fields other than the key and marker
+flags, the VRF table contents and the read data, which the route tests check.
+
+Route simulation of the same properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The test ``route_formal_sim`` (testbench
+``dv/formal/cay_route_formal_sim_tb.sv``, route build) drives the three route
+wrappers for 20,000 cycles with random legal stimulus and turns each
+assumption into an assertion on the stimulus. The window's stimulus holds each
+AXI request until it is taken and fills the command FIFO in every third phase
+of 700 cycles. The engine's head stays until it is popped or flushed, and its
+flushes come only under halt, as at the top level. The front end's stimulus
+clears the VRF table after each reset and follows the engine's slot rules,
+and it starves the front end of credits in another phase. Reset is pulsed in
+mid-traffic and held for 5 cycles, because the front end's own walk start
+assertions (``KeyReachesWalk_A`` and ``MarkerReachesWalk_A``) look back 4
+cycles and exempt only a reset at the two ends of that span. The proofs take
+reset in any single cycle. The test fails if any SVA fires or if any of its
+counted events never happens.
+
+In the last run (``python3 dv/run_tests.py --jobs 2 formal_sim``, which also
+runs ``formal_sim``), ``route_formal_sim`` passed in 0.1 s after a build of
+22 s, with these counts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Count
+   * - Marked FIFO entries popped
+     - 323
+   * - Flushes of a non-empty command FIFO
+     - 257
+   * - CMD or DATA writes dropped
+     - 2,071
+   * - Cycles with a STATUS set meeting its clear
+     - 244
+   * - Cycles with a parity error meeting the parity clear
+     - 104
+   * - Cycles with a write held back
+     - 1,471
+   * - Cycles with a read held back
+     - 2,305
+   * - Slot loads
+     - 1,899
+   * - Form failures
+     - 505
+   * - Entries discarded under halt
+     - 1,417
+   * - Started commands dropped by a flush
+     - 2
+   * - DATA entries staged at the checked word
+     - 981
+   * - Cycles with the head waiting 6 cycles
+     - 49
+   * - Cycles with 64 keys out
+     - 5,330
+   * - Slot markers on ``walk_o``
+     - 867
+   * - VRF table slot commands done
+     - 433
