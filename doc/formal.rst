@@ -720,9 +720,9 @@ of 700 cycles. The engine's head stays until it is popped or flushed, and its
 flushes come only under halt, as at the top level. The front end's stimulus
 clears the VRF table after each reset and follows the engine's slot rules,
 and it starves the front end of credits in another phase. Reset is pulsed in
-mid-traffic and held for 5 cycles, because the front end's own walk start
-assertions (``KeyReachesWalk_A`` and ``MarkerReachesWalk_A``) look back 4
-cycles and exempt only a reset at the two ends of that span. The proofs take
+mid-traffic for one cycle. The front end's own walk start assertions
+(``KeyReachesWalk_A`` and ``MarkerReachesWalk_A``) look back 4 cycles and
+hold only once 4 cycles have passed since the last reset. The proofs take
 reset in any single cycle. The test fails if any SVA fires or if any of its
 counted events never happens.
 

@@ -330,11 +330,24 @@ module cay_route_frontend
   `CAY_ASSERT_KNOWN(WalkControlKnown_A, {walk_o.key, walk_o.slot})
   `CAY_ASSERT(WalkStartKnown_A, walk_o.key |-> !$isunknown(walk_o))
   `CAY_ASSERT(WalkTargetValid_A, walk_o.key && !walk_o.done |-> walk_o.target != TableVrf)
-  // Look back only over cycles out of reset, because reset clears the words in flight
-  `CAY_ASSERT(KeyReachesWalk_A, $past(rst_ni, 1) && $past(rst_ni, AtLevel1) |-> walk_o.key == $past
-                                (accept, AtLevel1))
-  `CAY_ASSERT(MarkerReachesWalk_A, $past(rst_ni, 1) && $past(rst_ni, AtLevel1)
-                                   |-> walk_o.slot == $past(grant_q, AtLevel1))
+`ifndef SYNTHESIS
+  // Count the cycles since reset, because reset clears the words in flight
+  // and the look-back checks below hold only over cycles out of reset
+  logic [$clog2(AtLevel1+1)-1:0] settle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (settle_q != ($clog2(AtLevel1 + 1))'(AtLevel1)) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  `CAY_ASSERT(KeyReachesWalk_A, settle_q == ($clog2(AtLevel1 + 1)
+                                )'(AtLevel1) |-> walk_o.key == $past(accept, AtLevel1))
+  `CAY_ASSERT(MarkerReachesWalk_A, settle_q == ($clog2(AtLevel1 + 1)
+                                   )'(AtLevel1) |-> walk_o.slot == $past(grant_q, AtLevel1))
+`endif
 
   `CAY_COVER(CreditsExhausted_C, credit_q == '0)
   `CAY_COVER(SlotWithKeyWaiting_C, grant_q && key_valid_i)

@@ -8,9 +8,8 @@ module cay_route_formal_sim_tb;
   localparam int unsigned CheckedWord = 5;
   localparam int unsigned PhaseCycles = 700;
   localparam int unsigned ReportEvery = 4000;
-  // Hold reset for longer than the front end's walk start offset. The front end's own checks of
-  // the walk start look back over that offset and see only its two ends out of reset.
-  localparam int unsigned ResetCycles = AtLevel1 + 1;
+  // Pulse reset for one cycle, the shortest reset that clears words in flight
+  localparam int unsigned ResetCycles = 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
