@@ -109,6 +109,9 @@ module cay_route_tb;
   `include "cay_route_tb_selftest.svh"
   `include "cay_route_tb_tests.svh"
   `include "cay_route_tb_tests_directed.svh"
+  `include "cay_route_tb_shapes.svh"
+  `include "cay_route_tb_preload.svh"
+  `include "cay_route_tb_tests_capacity.svh"
 
   // Reset, held for a few cycles and released between clock edges
   task automatic apply_reset(int unsigned hold = 5);
@@ -153,6 +156,7 @@ module cay_route_tb;
       "first_keys": test_first_keys();
       `define CAY_ROUTE_TB_DISPATCH
       `include "cay_route_tb_tests_directed.svh"
+      `include "cay_route_tb_tests_capacity.svh"
       `undef CAY_ROUTE_TB_DISPATCH
       default: fail($sformatf("unknown test %s", name));
     endcase

@@ -249,6 +249,44 @@ package cay_route_tb_pkg;
     cay_route_table pending_table;
     bit pending_valid;
 
+    // Route edits at scale are kept as the change itself and applied at commit, because a
+    // copy of a full table per change costs more than the change
+    bit in_place;
+
+    local function bit edited(int unsigned vrf, addr_t addr, output answer_t answer);
+      cay_route_table table_in;
+      table_in = tables.exists(vrf) ? tables[vrf] : null;
+      for (int length = AddrWidth; length >= 0; length--) begin
+        route_key_t key;
+        key = route_key(addr, length);
+        foreach (change.keys[i])
+        if (change.keys[i] == key) begin
+          if (!change.present[i]) break;
+          answer.status   = StatusHit;
+          answer.next_hop = change.hops[i];
+          answer.length   = LengthWidth'(length);
+          return 1'b1;
+        end
+        if (table_in == null || table_in.per_length[length] == 0 || !table_in.routes.exists(key))
+          continue;
+        begin
+          bit withdrawn;
+          withdrawn = 1'b0;
+          foreach (change.keys[i])
+          if (change.keys[i] == key && !change.present[i]) withdrawn = 1'b1;
+          if (withdrawn) continue;
+        end
+        answer.status   = StatusHit;
+        answer.next_hop = table_in.routes[key];
+        answer.length   = LengthWidth'(length);
+        return 1'b1;
+      end
+      answer.status   = StatusNoRoute;
+      answer.next_hop = '0;
+      answer.length   = '0;
+      return 1'b1;
+    endfunction
+
     function answer_t lookup_in(cay_route_table table_in, bit valid, addr_t addr);
       answer_t answer;
       if (!valid || table_in == null) begin
@@ -266,7 +304,12 @@ package cay_route_tb_pkg;
 
     // Answer once the pending change has been applied
     function answer_t lookup_new(int unsigned vrf, addr_t addr);
+      answer_t answer;
       if (!pending || vrf != change.vrf) return lookup(vrf, addr);
+      if (in_place && !change.whole) begin
+        void'(edited(vrf, addr, answer));
+        return answer;
+      end
       return lookup_in(pending_table, pending_valid, addr);
     endfunction
 
@@ -274,6 +317,10 @@ package cay_route_tb_pkg;
     function void begin_change(cay_route_change c);
       change  = c;
       pending = 1'b1;
+      if (in_place && !c.whole) begin
+        pending_valid = 1'b1;
+        return;
+      end
       if (c.whole) begin
         pending_valid = c.valid;
         pending_table = c.valid ? table_copy(c.table_new) : null;
@@ -293,6 +340,19 @@ package cay_route_tb_pkg;
 
     function void commit();
       if (!pending) return;
+      if (in_place && !change.whole) begin
+        if (!tables.exists(change.vrf)) tables[change.vrf] = new();
+        foreach (change.keys[i]) begin
+          addr_t prefix;
+          int unsigned length;
+          prefix = change.keys[i][AddrWidth-1:0];
+          length = change.keys[i][AddrWidth+:LengthWidth];
+          if (change.present[i]) tables[change.vrf].add(prefix, length, change.hops[i]);
+          else tables[change.vrf].remove(prefix, length);
+        end
+        pending = 1'b0;
+        return;
+      end
       if (pending_valid) tables[change.vrf] = pending_table;
       else if (tables.exists(change.vrf)) tables.delete(change.vrf);
       pending = 1'b0;
@@ -488,6 +548,7 @@ package cay_route_tb_pkg;
     int unsigned changes_rejected;
     longint unsigned bucket_writes;
     int unsigned bucket_writes_max;
+    int unsigned regions_whole;
 
     // Working state of one build
     local cay_route_tree building;
@@ -717,28 +778,42 @@ package cay_route_tb_pkg;
 
     // Build the tree of a route set, or return null when it cannot be built
     function cay_route_tree build(cay_route_table table_in);
-      cay_route_node root;
-      cay_route_bucket current[1:LevelRoute];
       route_t none;
-      route_t list[$];
-      root = new('0, 0);
-      if (table_in != null) begin
-        table_in.list(list);
-        foreach (list[i]) insert(root, list[i].prefix, list[i].length, list[i].next_hop);
-      end
+      route_t list [$];
+      none.prefix   = '0;
+      none.length   = 0;
+      none.next_hop = '0;
+      if (table_in != null) table_in.list(list);
+      return build_below(list, '0, 0, 0, 1'b0, none);
+    endfunction
+
+    // Build the tree of the routes under one pivot, with its root at a given level (0 lets
+    // the routes choose), or return null when they need a level above it
+    function cay_route_tree build_below(ref route_t list[$], input addr_t prefix,
+                                        input int unsigned depth, input int unsigned level,
+                                        input bit has_default, input route_t default_route);
+      cay_route_node   root;
+      cay_route_bucket current[1:LevelRoute];
+      root = new(prefix, depth);
+      foreach (list[i]) insert(root, list[i].prefix, list[i].length, list[i].next_hop);
       split_edges(root);
       build_failed = 1'b0;
-      carve(root, 1'b0);
+      carve(root, has_default);
       if (build_failed) return null;
       building = new();
       building.start_level = LevelRoute;
-      for (int level = LevelRoute - 1; level >= 1; level--)
-      if (root.open_count[level] > 0) building.start_level = level;
+      for (int l = LevelRoute - 1; l >= 1; l--)
+      if (root.open_count[l] > 0) building.start_level = l;
+      if (level != 0) begin
+        if (building.start_level < level) begin
+          reason =
+              $sformatf("routes under %0h/%0d need level %0d", prefix, depth, building.start_level);
+          return null;
+        end
+        building.start_level = level;
+      end
       root.top = building.start_level;
-      none.prefix = '0;
-      none.length = 0;
-      none.next_hop = '0;
-      collect(root, current, 1'b0, none);
+      collect(root, current, has_default, default_route);
       foreach (building.buckets[key]) building.buckets[key].order();
       return building;
     endfunction
@@ -788,6 +863,11 @@ package cay_route_tb_pkg;
 
     // Mark new buckets whose content differs from the old tree, and those above them
     local function bit mark(cay_route_bucket bucket, cay_route_tree old);
+      if (old.buckets.exists(bucket.key) && old.buckets[bucket.key] == bucket) begin
+        bucket.dirty = 1'b0;
+        bucket.below_dirty = 1'b0;
+        return 1'b0;
+      end
       bucket.dirty = !old.buckets.exists(bucket.key) ||
           !bucket.same_content(old.buckets[bucket.key]);
       bucket.below_dirty = 1'b0;
@@ -796,7 +876,8 @@ package cay_route_tb_pkg;
     endfunction
 
     local function void gather(cay_route_bucket bucket, ref cay_route_bucket out[$]);
-      foreach (bucket.children[i]) gather(bucket.children[i], out);
+      if (bucket.dirty || bucket.below_dirty)
+        foreach (bucket.children[i]) gather(bucket.children[i], out);
       out.push_back(bucket);
     endfunction
 
@@ -811,14 +892,8 @@ package cay_route_tb_pkg;
     // the host's own state. Returns 0 and changes nothing when it cannot be placed.
     function bit plan(cay_route_change change, ref write_op_t ops[$], ref int unsigned freed[$]);
       cay_route_table table_new;
-      cay_route_tree old;
-      cay_route_tree tree;
-      cay_route_bucket link;
-      cay_route_bucket order[$];
-      cay_route_bucket stale[$];
-      int unsigned need[1:LevelRoute];
-      bit vrf_write;
-      int unsigned writes;
+      cay_route_tree  old;
+      cay_route_tree  tree;
 
       ops.delete();
       freed.delete();
@@ -866,6 +941,20 @@ package cay_route_tb_pkg;
         changes_rejected++;
         return 1'b0;
       end
+
+      return emit(change, table_new, old, tree, ops, freed);
+    endfunction
+
+    // Write the buckets that differ from the old tree into free places, children first, then
+    // the link, and commit the result to the host's own state
+    local function bit emit(cay_route_change change, cay_route_table table_new, cay_route_tree old,
+                            cay_route_tree tree, ref write_op_t ops[$], ref int unsigned freed[$]);
+      cay_route_bucket link;
+      cay_route_bucket order[$];
+      cay_route_bucket stale[$];
+      int unsigned need[1:LevelRoute];
+      bit vrf_write;
+      int unsigned writes;
 
       // Find the one bucket to rewrite in place, or move the root
       vrf_write = 1'b0;
@@ -996,6 +1085,215 @@ package cay_route_tb_pkg;
       routes[change.vrf] = table_new;
       changes_planned++;
       return 1'b1;
+    endfunction
+
+    // Copy of a bucket for a new tree, clear of plan marks
+    local function cay_route_bucket clone(cay_route_bucket bucket);
+      cay_route_bucket copy;
+      copy = new(bucket.level, bucket.prefix, bucket.pivot);
+      copy.index = bucket.index;
+      copy.routes = bucket.routes;
+      copy.children = bucket.children;
+      return copy;
+    endfunction
+
+    // Longest route of a set that is shorter than a pivot and covers it
+    local function bit default_of(cay_route_table table_in, addr_t prefix, int unsigned pivot,
+                                  output route_t found);
+      found.prefix   = '0;
+      found.length   = 0;
+      found.next_hop = '0;
+      for (int length = int'(pivot) - 1; length >= 0; length--) begin
+        route_key_t key;
+        if (table_in.per_length[length] == 0) continue;
+        key = route_key(prefix, length);
+        if (table_in.routes.exists(key)) begin
+          found.prefix   = mask_addr(prefix, length);
+          found.length   = length;
+          found.next_hop = table_in.routes[key];
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Buckets of a subtree and the routes that its route-level buckets hold
+    local function void subtree(cay_route_bucket bucket, ref cay_route_bucket out[$],
+                                ref route_t held[$]);
+      out.push_back(bucket);
+      if (bucket.level == LevelRoute) begin
+        foreach (bucket.routes[i])
+        if (bucket.routes[i].length >= bucket.pivot) held.push_back(bucket.routes[i]);
+      end else foreach (bucket.children[i]) subtree(bucket.children[i], out, held);
+    endfunction
+
+    // Give the route-level buckets below a bucket outside the rebuilt subtree their new
+    // default route, copying each changed bucket and the buckets above it
+    local function void fix_defaults(cay_route_bucket bucket, cay_route_table table_in,
+                                     int unsigned length, ref cay_route_bucket path[$],
+                                     ref cay_route_bucket copies[bucket_key_t],
+                                     input cay_route_tree tree);
+      path.push_back(bucket);
+      if (bucket.level != LevelRoute) begin
+        foreach (bucket.children[i])
+        fix_defaults(bucket.children[i], table_in, length, path, copies, tree);
+      end else begin
+        route_t want;
+        bit has;
+        int at;
+        at = -1;
+        foreach (bucket.routes[i]) if (bucket.routes[i].length < bucket.pivot) at = i;
+        if (at < 0 || bucket.routes[at].length <= length) begin
+          has = default_of(table_in, bucket.prefix, bucket.pivot, want);
+          if (has != (at >= 0) || has && (want.length != bucket.routes[at].length ||
+              want.prefix != bucket.routes[at].prefix || want.next_hop != bucket.routes[at].next_hop)) begin
+            cay_route_bucket copy;
+            foreach (path[k])
+            if (!copies.exists(path[k].key)) begin
+              copies[path[k].key] = clone(path[k]);
+              tree.buckets[path[k].key] = copies[path[k].key];
+            end
+            copy = copies[bucket.key];
+            if (at >= 0) copy.routes.delete(at);
+            if (has) copy.routes.push_back(want);
+            copy.order();
+          end
+        end
+      end
+      void'(path.pop_back());
+    endfunction
+
+    // Plan a change of one route by rebuilding only the subtree of the lowest upper bucket
+    // above it that can take the result, and by rewriting the default route of buckets
+    // outside that subtree. Whole-VRF changes and anything that no subtree takes go to plan().
+    function bit plan_local(cay_route_change change, ref write_op_t ops[$],
+                            ref int unsigned freed[$]);
+      cay_route_tree old;
+      cay_route_table table_in;
+      cay_route_bucket path[$];
+      cay_route_bucket bucket;
+      addr_t prefix;
+      int unsigned length;
+      route_t changed;
+      bit existed;
+      hop_t hop_before;
+
+      if (change.whole || change.keys.size() != 1 || !trees.exists(
+              change.vrf
+          ) || trees[change.vrf].start_level == LevelRoute)
+        return plan(change, ops, freed);
+      ops.delete();
+      freed.delete();
+      reason = "";
+      old = trees[change.vrf];
+      table_in = routes[change.vrf];
+      length = change.keys[0][AddrWidth+:LengthWidth];
+      prefix = mask_addr(change.keys[0][AddrWidth-1:0], length);
+      changed.prefix = prefix;
+      changed.length = length;
+      changed.next_hop = change.hops[0];
+
+      // Clear the marks of earlier plans from the buckets that the new tree shares
+      foreach (old.buckets[key]) begin
+        old.buckets[key].dirty = 1'b0;
+        old.buckets[key].below_dirty = 1'b0;
+        old.buckets[key].write = 1'b0;
+      end
+
+      // Walk down to the route-level bucket that holds the route
+      bucket = old.root;
+      while (bucket.level != LevelRoute) begin
+        cay_route_bucket next;
+        next = null;
+        path.push_back(bucket);
+        foreach (bucket.children[i])
+        if (bucket.children[i].pivot <= length && mask_addr(
+                prefix, bucket.children[i].pivot
+            ) == bucket.children[i].prefix) begin
+          next = bucket.children[i];
+          break;
+        end
+        if (next == null) return plan(change, ops, freed);
+        bucket = next;
+      end
+
+      // Edit the host's set in place, undone on a rejection
+      existed = table_in.has(prefix, length);
+      hop_before = existed ? table_in.routes[route_key(prefix, length)] : '0;
+      if (change.present[0]) table_in.add(prefix, length, change.hops[0]);
+      else table_in.remove(prefix, length);
+
+      for (int k = path.size() - 1; k >= 0; k--) begin
+        cay_route_bucket region;
+        cay_route_bucket members[$];
+        cay_route_bucket copies[bucket_key_t];
+        cay_route_bucket chain[$];
+        route_t held[$];
+        route_t kept[$];
+        route_t base;
+        bit has_base;
+        cay_route_tree part;
+        cay_route_tree tree;
+        bit ok;
+
+        // Rebuild the subtree of the region with the route set after the change
+        region = path[k];
+        subtree(region, members, held);
+        foreach (held[i])
+        if (held[i].length != length || held[i].prefix != prefix) kept.push_back(held[i]);
+        if (change.present[0]) kept.push_back(changed);
+        has_base = default_of(table_in, region.prefix, region.pivot, base);
+        part = build_below(kept, region.prefix, region.pivot, region.level, has_base, base);
+        if (part == null || part.root.key != region.key) continue;
+
+        // New tree: the old one with the region replaced and the buckets above it copied
+        tree = new();
+        tree.buckets = old.buckets;
+        tree.start_level = old.start_level;
+        tree.per_level = old.per_level;
+        foreach (members[i]) begin
+          tree.buckets.delete(members[i].key);
+          tree.per_level[members[i].level]--;
+        end
+        foreach (part.buckets[key]) begin
+          tree.buckets[key] = part.buckets[key];
+          tree.per_level[part.buckets[key].level]++;
+        end
+        copies[region.key] = part.root;
+        for (int j = 0; j < k; j++) begin
+          copies[path[j].key] = clone(path[j]);
+          tree.buckets[path[j].key] = copies[path[j].key];
+        end
+
+        // Buckets beside the path whose pivots lie inside the route take it as a default
+        for (int j = 0; j < k; j++)
+        foreach (path[j].children[i]) begin
+          cay_route_bucket side;
+          side = path[j].children[i];
+          if (side == path[j+1] || side.pivot <= length || mask_addr(side.prefix, length) != prefix)
+            continue;
+          fix_defaults(side, table_in, length, chain, copies, tree);
+        end
+
+        // Point every copy at the copies of its children
+        foreach (copies[key])
+        foreach (copies[key].children[i])
+        if (copies.exists(copies[key].children[i].key))
+          copies[key].children[i] = copies[copies[key].children[i].key];
+        tree.root = copies[path[0].key];
+        ok = emit(change, table_in, old, tree, ops, freed);
+        if (!ok) begin
+          if (existed) table_in.add(prefix, length, hop_before);
+          else table_in.remove(prefix, length);
+        end
+        return ok;
+      end
+
+      // No subtree takes it: rebuild the whole VRF
+      if (existed) table_in.add(prefix, length, hop_before);
+      else table_in.remove(prefix, length);
+      regions_whole++;
+      return plan(change, ops, freed);
     endfunction
 
     local function bit mark_all(cay_route_bucket bucket);
