@@ -1,0 +1,2 @@
+cay_route_level_bench.sv
+cay_route_level_tb.sv
