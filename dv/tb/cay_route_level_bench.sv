@@ -924,7 +924,10 @@ module cay_route_level_bench #(
             gap--;
 
             // Send an older marker now and then, which must pass by
-            if (cycle + 1 - load_cycle <= AtTable && $urandom_range(0, 15) == 0) walk.slot = 1'b1;
+            if (cycle + 1 - load_cycle <= AtTable && $urandom_range(0, 15) == 0) begin
+              walk = bubble();
+              walk.slot = 1'b1;
+            end
           end else begin
             walk = bubble();
             walk.slot = 1'b1;
