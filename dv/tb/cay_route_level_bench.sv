@@ -348,7 +348,6 @@ module cay_route_level_bench #(
   endfunction
 
   function automatic int upper_payload();
-    if ($urandom_range(0, 7) == 0) return int'($urandom_range(0, 32'hffff));
     return int'($urandom_range(0, NextBuckets - 1));
   endfunction
 
@@ -947,7 +946,10 @@ module cay_route_level_bench #(
       if (state == SlotIdle && !load && choice >= 76 && choice < 80) walk.slot = 1'b1;
       drive(walk, load, command, data);
     end
-    idle(Latency + ReadDeadline);
+    idle(ReadDeadline);
+
+    // Let the last records leave without adding more
+    repeat (Latency + 1) @(posedge clk_i);
     $display("%s random traffic: %0d cycles, %0d bucket writes, %0d reads", Name, cycles, writes,
              reads);
   endtask

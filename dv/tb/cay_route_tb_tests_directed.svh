@@ -110,8 +110,8 @@ task automatic dt_expect(input logic [AxiAddrWidth-1:0] addr, input logic [31:0]
                          input string what);
   logic [31:0] value;
   dt_read(addr, value);
-  check(value == want, $sformatf("%s: 0x%03h reads 0x%08h, expected 0x%08h", what, addr, value,
-                                 want));
+  check(value == want, $sformatf("%s: 0x%03h reads 0x%08h, expected 0x%08h", what, addr, value, want
+        ));
 endtask
 
 // Recover from a command error as the specification orders it
@@ -141,18 +141,18 @@ endtask
 
 // Build bucket images
 function automatic dt_entry_t dt_route_entry(input addr_t prefix, input int unsigned length,
-                                            input int unsigned pivot, input int unsigned payload);
+                                             input int unsigned pivot, input int unsigned payload);
   dt_entry_t entry;
-  entry.length = length;
-  entry.suffix = window_of(mask_addr(prefix, length), pivot);
+  entry.length  = length;
+  entry.suffix  = window_of(mask_addr(prefix, length), pivot);
   entry.payload = payload;
   return entry;
 endfunction
 
 function automatic dt_entry_t dt_raw_entry(input int unsigned length, input int unsigned payload);
   dt_entry_t entry;
-  entry.length = length;
-  entry.suffix = {$urandom, $urandom};
+  entry.length  = length;
+  entry.suffix  = {$urandom, $urandom};
   entry.payload = payload;
   return entry;
 endfunction
@@ -190,8 +190,9 @@ task automatic dt_expect_bucket(input int unsigned level, input int unsigned ind
   image_t seen;
   read_bucket(level, index, seen);
   if (seen != want) begin
-    fail($sformatf("%s: level %0d bucket %0d reads back different bits %0h", what, level, index,
-                   seen ^ want));
+    fail($sformatf(
+         "%s: level %0d bucket %0d reads back different bits %0h", what, level, index, seen ^ want
+         ));
   end
 endtask
 
@@ -224,7 +225,7 @@ task automatic dt_review_keys(input int unsigned vrf, input addr_t addrs[$]);
   fork
     begin
       while (dt_review_on) begin
-        if (key_script.size() < 4) send_key(vrf, addrs[$urandom_range(addrs.size() - 1)]);
+        if (key_script.size() < 4) send_key(vrf, addrs[$urandom_range(addrs.size()-1)]);
         @(posedge clk);
       end
     end
@@ -293,8 +294,9 @@ task automatic test_parity_errors();
     logic [31:0] where;
     dt_error_site(site, vrf, level, index, position, where);
     if (site == 0) first_where = where;
-    note($sformatf("parity error at table %0d index %0d bit %0d, keys of vrf %0d", level, index,
-                   position, vrf));
+    note($sformatf(
+         "parity error at table %0d index %0d bit %0d, keys of vrf %0d", level, index, position, vrf
+         ));
     errors_before = sb_status_count[StatusError];
     dt_flip(level, index, position);
     dt_parity_keys(vrf, keys);
@@ -348,7 +350,11 @@ bit dt_status_armed = 1'b0;
 bit dt_status_aw = 1'b0;
 bit dt_status_w = 1'b0;
 
+longint unsigned dt_ar_log[$];
+bit dt_ar_logging = 1'b0;
+
 always @(posedge clk) begin : dt_handshakes
+  if (dt_ar_logging && arvalid && arready) dt_ar_log.push_back(cycle);
   if (dt_key_armed && key_valid && key_ready && key.vrf == VrfWidth'(dt_key_vrf)) begin
     dt_key_cycle = cycle;
     dt_key_armed = 1'b0;
@@ -369,10 +375,15 @@ task automatic test_parity_clear_race();
   int unsigned second_index;
   logic [31:0] first_where;
   logic [31:0] second_where;
-  int clear_last = -1000;
-  int set_first = 1000;
+  int set_last = -1000;
+  int clear_first = 1000;
   int trials_set = 0;
   int trials_clear = 0;
+  int meetings = 0;
+  int counted;
+  int meet;
+  int unsigned poll_ids[$];
+  logic [31:0] count_before;
   load_level_shapes(1'b1);
   key_script.delete();
   axi_valid_gap_percent = 0;
@@ -400,11 +411,17 @@ task automatic test_parity_clear_race();
     dt_parity_keys(1, 1);
     dt_expect(RegParityWhere, first_where, "PARITY_WHERE before the trial");
 
-    // Send the second error and the clear
-    dt_key_vrf = 2;
+    // Send the second error, poll PARITY_COUNT once a cycle and send the clear
+    dt_read(RegParityCount, count_before);
+    dt_key_vrf   = 2;
     dt_key_armed = 1'b1;
     send_key(2, '0);
     while (dt_key_armed) @(posedge clk);
+    dt_ar_log.delete();
+    dt_ar_logging = 1'b1;
+    poll_ids.delete();
+    for (int unsigned k = 0; k < 2 * Latency; k++)
+    poll_ids.push_back(axi_read_post(RegParityCount));
     wait_cycles(gap);
     dt_status_aw = 1'b0;
     dt_status_w = 1'b0;
@@ -413,29 +430,66 @@ task automatic test_parity_clear_race();
     while (dt_status_armed) @(posedge clk);
     wait_cycles(3 * Latency);
     axi_wait_writes();
+    while (axi_read_answered <= poll_ids[$]) @(posedge clk);
+    dt_ar_logging = 1'b0;
+
+    // Find the cycle whose end counted the error: the first poll that sees it
+    // was accepted in that cycle and executed in the next
+    counted = -1;
+    foreach (poll_ids[k]) begin
+      if (counted < 0 && axi_read_data[poll_ids[k]] != count_before && k > 0 &&
+          k < dt_ar_log.size() && dt_ar_log[k] == dt_ar_log[k-1] + 1) begin
+        counted = int'(dt_ar_log[k]);
+      end
+      axi_read_data.delete(poll_ids[k]);
+      axi_read_resp.delete(poll_ids[k]);
+    end
+    check(counted >= 0, "no poll of PARITY_COUNT pins the cycle of the error");
     dt_read(RegStatus, status);
     dt_read(RegParityWhere, where);
     delta = int'(dt_status_cycle) - int'(dt_key_cycle);
-    set = status[StatusParityBit];
-    note($sformatf("clear accepted %0d cycles after the key: parity %0b, PARITY_WHERE 0x%05h",
-                   delta, set, where));
+    set   = status[StatusParityBit];
+
+    // Compare the clear's execute cycle with the error's
+    meet  = int'(dt_status_cycle) + 1 - counted;
+    if (meet == 0) meetings++;
+    if (meet <= 0) begin
+      check(set && where == second_where, $sformatf(
+            "clear %0d cycles from the error: parity %0b, PARITY_WHERE 0x%05h", meet, set, where));
+    end else begin
+      check(!set && where == first_where, $sformatf(
+            "clear %0d cycles after the error: parity %0b, PARITY_WHERE 0x%05h", meet, set, where));
+    end
+    note($sformatf(
+         "clear accepted %0d cycles after the key, executed %0d after the error: parity %0b, PARITY_WHERE 0x%05h",
+         delta,
+         meet,
+         set,
+         where
+         ));
     if (set) begin
       trials_set++;
-      if (delta < set_first) set_first = delta;
+      if (delta > set_last) set_last = delta;
       check(where == second_where, $sformatf(
             "parity bit set %0d cycles after the key, but PARITY_WHERE 0x%05h is not the new error",
-            delta, where));
+            delta,
+            where
+            ));
     end else begin
       trials_clear++;
-      if (delta > clear_last) clear_last = delta;
-      check(where == first_where, $sformatf("PARITY_WHERE 0x%05h changed with the bit clear",
-                                            where));
+      if (delta < clear_first) clear_first = delta;
+      check(where == first_where, $sformatf("PARITY_WHERE 0x%05h changed with the bit clear", where
+            ));
     end
   end
   check(trials_set != 0 && trials_clear != 0, "the sweep never crossed the error");
-  check(clear_last < set_first, $sformatf(
-        "outcomes not ordered by the clear's cycle: cleared up to %0d, set from %0d", clear_last,
-        set_first));
+  check(meetings != 0, "no trial put the clear in the cycle of the error");
+  // A clear before the error leaves the new error set, a later one clears the bit
+  check(set_last < clear_first, $sformatf(
+        "outcomes not ordered by the clear's cycle: set up to %0d, cleared from %0d",
+        set_last,
+        clear_first
+        ));
   dt_flip(host.trees[1].start_level, first_index, 5);
   dt_flip(host.trees[2].start_level, second_index, 7);
   dt_write(RegStatus, 32'(1) << StatusParityBit);
@@ -448,8 +502,8 @@ task automatic dt_expect_vrf(input int unsigned vrf, input logic [VrfEntryBits-1
                              input string what);
   logic [VrfEntryBits-1:0] entry;
   read_vrf(vrf, entry);
-  check(entry == want, $sformatf("%s: vrf %0d entry 0x%05h, expected 0x%05h", what, vrf, entry,
-                                 want));
+  check(entry == want, $sformatf("%s: vrf %0d entry 0x%05h, expected 0x%05h", what, vrf, entry, want
+        ));
 endtask
 
 task automatic test_cmd_errors();
@@ -626,7 +680,7 @@ task automatic test_overflow_mid_data();
   int unsigned window;
 
   // Write the bucket's old contents, with the VRF not valid
-  entries = '{dt_route_entry('0, 0, 0, 11)};
+  entries   = '{dt_route_entry('0, 0, 0, 11)};
   old_image = dt_image(LevelRoute, 0, entries);
   dt_write_bucket(LevelRoute, index, old_image);
   routes = new();
@@ -647,7 +701,8 @@ task automatic test_overflow_mid_data();
   end
   for (int unsigned k = 0; k < RouteWordBits / RegWidth; k++) begin
     axi_want_resp[axi_write_issued] = 1'b1;
-    data_ids.push_back(axi_post(RegDataBase + AxiAddrWidth'(4 * k), new_image[RegWidth*k+:RegWidth]));
+    data_ids.push_back(axi_post(RegDataBase + AxiAddrWidth'(4 * k), new_image[RegWidth*k+:RegWidth]
+                       ));
   end
   axi_want_resp[axi_write_issued] = 1'b1;
   tail_ids.push_back(axi_post(RegCmd, command_word(OpWriteBucket, LevelRoute, index)));
@@ -658,19 +713,20 @@ task automatic test_overflow_mid_data();
     if (dropped < 0 && axi_resp_of[data_ids[k]] == RespSlverr) dropped = k;
   end
   note($sformatf("first DATA word dropped: %0d", dropped));
-  check(dropped > 0 && dropped < RouteWordBits / RegWidth - 1, "no overflow in the middle of the DATA words");
+  check(dropped > 0 && dropped < RouteWordBits / RegWidth - 1,
+        "no overflow in the middle of the DATA words");
   engine_wait_idle();
   dt_expect(RegStatus, (32'(1) << StatusOverflowBit) | (32'(1) << StatusDiscardedBit),
             "STATUS after the overflow");
 
-  // Check that nothing behind the drop was written
-  dt_expect_bucket(LevelRoute, index, dt_stored(LevelRoute, old_image), "bucket behind the drop");
-  dt_expect_vrf(vrf, '0, "link behind the drop");
+  // Check that nothing behind the drop was written, by lookups while halted and then by reading
   wait_cycles(200);
-
-  // Recover and send the change again
   dt_recover();
   axi_posted_okay_only = 1'b1;
+  dt_expect_bucket(LevelRoute, index, dt_stored(LevelRoute, old_image), "bucket behind the drop");
+  dt_expect_vrf(vrf, '0, "link behind the drop");
+
+  // Send the change again
   change = new();
   change.vrf = vrf;
   change.whole = 1'b1;
@@ -688,7 +744,8 @@ task automatic test_overflow_mid_data();
   send_key(vrf, 128'h2001_0db9 << 96);
   wait_cycles(300);
   dt_expect(RegStatus, 0, "STATUS after the recovery");
-  dt_expect_bucket(LevelRoute, index, dt_stored(LevelRoute, new_image), "bucket after the recovery");
+  dt_expect_bucket(LevelRoute, index, dt_stored(LevelRoute, new_image),
+                   "bucket after the recovery");
   drain();
 endtask
 
@@ -702,7 +759,7 @@ task automatic test_slot_back_to_back();
   image_t want;
   logic [VrfEntryBits-1:0] vrf_entry;
   foreach (images[i]) begin
-    entries = '{dt_raw_entry(48 + i, i), dt_raw_entry(32, 100 + i)};
+    entries   = '{dt_raw_entry(48 + i, i), dt_raw_entry(32, 100 + i)};
     images[i] = dt_image(3, 32, entries);
   end
   dt_write_bucket(3, 40, images[0]);
@@ -730,7 +787,8 @@ task automatic test_slot_back_to_back();
   cmd_read_bucket(3, 41);
   engine_wait_idle();
   dt_readback(seen);
-  check(seen == dt_stored(3, images[0]), "READ behind a WRITE of the same bucket is not the new word");
+  check(seen == dt_stored(3, images[0]),
+        "READ behind a WRITE of the same bucket is not the new word");
 
   // Read the route level and the VRF table back to back, in both orders
   cmd_read_bucket(LevelRoute, 20300);
@@ -889,7 +947,7 @@ task automatic dt_reuse(input dt_tree_t tree);
   change.vrf = tree.vrf;
   change.announce(dt_addr(64'h2001_0db8_0009_0000), 48, 16'd8);
   ref_model.begin_change(change);
-  window = window_open(1'b1);
+  window  = window_open(1'b1);
   entries = '{dt_route_entry(dt_addr(64'h2001_0db8_0009_0000), 48, 48, 8)};
   write_bucket(LevelRoute, tree.shared, dt_image(LevelRoute, 48, entries));
   entries = '{
@@ -1089,12 +1147,15 @@ always @(posedge clk) begin : dt_response_timing
     if (awvalid && awready) dt_aw_cycles.push_back(cycle);
     if (arvalid && arready) dt_ar_cycles.push_back(cycle);
     if (bvalid && bready && dt_aw_cycles.size() != 0) begin
-      longint unsigned accepted = dt_aw_cycles.pop_front();
+      longint unsigned accepted;
+      accepted = dt_aw_cycles.pop_front();
       dt_timing_checked++;
-      if (cycle != accepted + 2) fail($sformatf("write accepted %0d answered %0d", accepted, cycle));
+      if (cycle != accepted + 2)
+        fail($sformatf("write accepted %0d answered %0d", accepted, cycle));
     end
     if (rvalid && rready && dt_ar_cycles.size() != 0) begin
-      longint unsigned accepted = dt_ar_cycles.pop_front();
+      longint unsigned accepted;
+      accepted = dt_ar_cycles.pop_front();
       dt_timing_checked++;
       if (cycle != accepted + 2) fail($sformatf("read accepted %0d answered %0d", accepted, cycle));
     end
@@ -1103,8 +1164,26 @@ end
 
 // Random AXI handshakes, the one-per-cycle rate and the error responses
 task automatic test_axi_random();
-  logic [AxiAddrWidth-1:0] bad_reads[$] = '{12'h028, 12'h100, 12'h1fc, 12'h600, 12'hffc, 12'h002, 12'h401};
-  logic [AxiAddrWidth-1:0] read_only[$] = '{RegId, RegVersion, RegEngine, RegFifoFree, RegLookups, RegParityCount, RegParityWhere, RegReadbackBase, RegReadbackBase + 12'h1fc};
+  logic [AxiAddrWidth-1:0] bad_reads[$] = '{
+      12'h028,
+      12'h100,
+      12'h1fc,
+      12'h600,
+      12'hffc,
+      12'h002,
+      12'h401
+  };
+  logic [AxiAddrWidth-1:0] read_only[$] = '{
+      RegId,
+      RegVersion,
+      RegEngine,
+      RegFifoFree,
+      RegLookups,
+      RegParityCount,
+      RegParityWhere,
+      RegReadbackBase,
+      RegReadbackBase + 12'h1fc
+  };
   int unsigned write_ids[$];
   int unsigned read_ids[$];
   longint unsigned first_write;
@@ -1131,7 +1210,7 @@ task automatic test_axi_random();
               "IRQ_ENABLE reads 0x%08h after 0x%08h", value, mask));
       end
       1: begin
-        logic [AxiAddrWidth-1:0] addr = bad_reads[$urandom_range(bad_reads.size() - 1)];
+        logic [AxiAddrWidth-1:0] addr = bad_reads[$urandom_range(bad_reads.size()-1)];
         axi_read(addr, value, resp);
         check(resp == RespSlverr && value == 0, $sformatf(
               "read of unmapped 0x%03h: resp %0d data 0x%08h", addr, resp, value));
@@ -1139,7 +1218,7 @@ task automatic test_axi_random();
         check(resp == RespSlverr, $sformatf("write of unmapped 0x%03h: resp %0d", addr, resp));
       end
       2: begin
-        logic [AxiAddrWidth-1:0] addr = read_only[$urandom_range(read_only.size() - 1)];
+        logic [AxiAddrWidth-1:0] addr = read_only[$urandom_range(read_only.size()-1)];
         axi_write(addr, mask, resp);
         check(resp == RespSlverr, $sformatf("write of read-only 0x%03h: resp %0d", addr, resp));
       end
@@ -1150,11 +1229,14 @@ task automatic test_axi_random();
         check(resp == RespOkay && value == VersionValue, "VERSION");
       end
       4: begin
-        logic [AxiAddrWidth-1:0] addr = ($urandom_range(0, 1) == 0) ? RegCmd :
-            RegDataBase + AxiAddrWidth'(4 * $urandom_range(0, 127));
+        logic [AxiAddrWidth-1:0] addr = ($urandom_range(
+            0, 1
+        ) == 0) ? RegCmd : RegDataBase + AxiAddrWidth'(4 * $urandom_range(
+            0, 127
+        ));
         axi_read(addr, value, resp);
-        check(resp == RespOkay && value == 0, $sformatf("read of 0x%03h: resp %0d data 0x%08h",
-                                                         addr, resp, value));
+        check(resp == RespOkay && value == 0, $sformatf(
+              "read of 0x%03h: resp %0d data 0x%08h", addr, resp, value));
       end
       default: begin
         axi_read(RegFifoFree, value, resp);
@@ -1180,7 +1262,7 @@ task automatic test_axi_random();
     read_ids.push_back(axi_read_post(RegId));
   end
   first_write = 0;
-  first_read = 0;
+  first_read  = 0;
   fork
     begin
       int unsigned taken = 0;
@@ -1209,8 +1291,13 @@ task automatic test_axi_random();
   while (axi_read_answered <= read_ids[$]) @(posedge clk);
   dt_timing_on = 1'b0;
   check(dt_timing_checked == 2 * count, $sformatf("%0d responses timed", dt_timing_checked));
-  note($sformatf("%0d writes accepted in %0d cycles, %0d reads in %0d cycles", count,
-                 last_write - first_write + 1, count, last_read - first_read + 1));
+  note($sformatf(
+       "%0d writes accepted in %0d cycles, %0d reads in %0d cycles",
+       count,
+       last_write - first_write + 1,
+       count,
+       last_read - first_read + 1
+       ));
   check(last_write - first_write + 1 == count, "writes not accepted one per cycle");
   check(last_read - first_read + 1 == count, "reads not accepted one per cycle");
   foreach (read_ids[k]) begin
@@ -1248,7 +1335,7 @@ task automatic test_reset_traffic();
     note($sformatf("reset %0d with %0d keys outstanding", round, sb_queue.size()));
     source_on = 1'b0;
     apply_reset();
-    released = cycle;
+    released  = cycle;
     keys_base = sb_keys;
     models_reset();
     key_script.delete();
@@ -1275,8 +1362,11 @@ task automatic test_reset_traffic();
         break;
       end
     end
-    note($sformatf("key ready after %0d cycles, AXI readies after %0d", key_rise - released,
-                   axi_rise - released));
+    note($sformatf(
+         "key ready after %0d cycles, AXI readies after %0d",
+         key_rise - released,
+         axi_rise - released
+         ));
     check(key_rise == axi_rise, "key_ready_o and the AXI readies rise in different cycles");
     check(key_rise - released >= VrfCount, "readies rise before the VRF table can be cleared");
     while (axi_read_answered <= read_id) @(posedge clk);
@@ -1284,6 +1374,7 @@ task automatic test_reset_traffic();
           "first read after reset");
 
     // Check the reset values and normal operation
+    dt_expect(RegEngine, 32'(1) << EngineInitDoneBit, "ENGINE after reset");
     dt_expect(RegStatus, 0, "STATUS after reset");
     dt_expect(RegFifoFree, CmdFifoDepth, "FIFO_FREE after reset");
     dt_expect(RegParityCount, 0, "PARITY_COUNT after reset");
