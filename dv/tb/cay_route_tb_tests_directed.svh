@@ -577,6 +577,16 @@ task automatic test_cmd_errors();
   dt_expect_status(0, "WRITE_VRF after the errors");
   dt_expect_vrf(55, vrf_word(1'b1, 3, 1000), "WRITE_VRF after the errors");
 
+  // Reject an upper bucket without its default child, with irq
+  begin
+    dt_entry_t entries[$];
+    entries = '{dt_raw_entry(48, 1), dt_raw_entry(40, 2)};
+    write_bucket(1, 5, dt_image(1, 32, entries));
+    dt_expect_status(32'(1) << StatusInvalidBucketBit, "upper bucket without its default child");
+    check(irq, "irq_o low with the invalid bucket bit set and enabled");
+    dt_recover();
+  end
+
   // Keep irq low for a disabled bit
   dt_write(RegIrqEnable, 0);
   cmd_word(command_word(cay_route_op_e'(0), 1, 0));
@@ -667,31 +677,35 @@ endtask
 // FIFO overflow in the middle of a bucket's DATA words
 task automatic test_overflow_mid_data();
   int unsigned vrf = 60;
+  int unsigned new_vrf = 61;
   int unsigned index = 20100;
   int unsigned vrfs[$];
   int unsigned data_ids[$];
-  int unsigned tail_ids[$];
   int dropped = -1;
   dt_entry_t entries[$];
   image_t old_image;
   image_t new_image;
+  cay_route_table old_routes;
   cay_route_table routes;
   cay_route_change change;
   int unsigned window;
 
-  // Write the bucket's old contents, with the VRF not valid
+  // Link a live bucket that answers hop 11 for every address
   entries   = '{dt_route_entry('0, 0, 0, 11)};
   old_image = dt_image(LevelRoute, 0, entries);
   dt_write_bucket(LevelRoute, index, old_image);
+  old_routes = new();
+  old_routes.add('0, 0, 16'd11);
+  vrfs = '{vrf, new_vrf};
+  traffic_start(vrfs, 0, 100);
+  dt_link_vrf(vrf, LevelRoute, index, old_routes);
   routes = new();
   routes.add(128'h2001_0db8 << 96, 32, 16'd12);
   routes.add('0, 0, 16'd13);
   entries = '{dt_route_entry(128'h2001_0db8 << 96, 32, 0, 12), dt_route_entry('0, 0, 0, 13)};
   new_image = dt_image(LevelRoute, 0, entries);
-  vrfs = '{vrf};
-  traffic_start(vrfs, 0, 100);
 
-  // Push slow reads, then the bucket and its link, one write per cycle
+  // Push slow reads, then the bucket's new image in place and a second link, one write per cycle
   axi_valid_gap_percent = 0;
   axi_bready_percent = 100;
   axi_posted_okay_only = 1'b0;
@@ -705,9 +719,9 @@ task automatic test_overflow_mid_data();
                        ));
   end
   axi_want_resp[axi_write_issued] = 1'b1;
-  tail_ids.push_back(axi_post(RegCmd, command_word(OpWriteBucket, LevelRoute, index)));
+  void'(axi_post(RegCmd, command_word(OpWriteBucket, LevelRoute, index)));
   axi_want_resp[axi_write_issued] = 1'b1;
-  tail_ids.push_back(axi_post(RegCmd, command_word(OpWriteVrf, LevelRoute, index, vrf, 1'b1)));
+  void'(axi_post(RegCmd, command_word(OpWriteVrf, LevelRoute, index, new_vrf, 1'b1)));
   axi_wait_writes();
   foreach (data_ids[k]) begin
     if (dropped < 0 && axi_resp_of[data_ids[k]] == RespSlverr) dropped = k;
@@ -720,13 +734,13 @@ task automatic test_overflow_mid_data();
             "STATUS after the overflow");
 
   // Check that nothing behind the drop was written, by lookups while halted and then by reading
-  wait_cycles(200);
+  wait_cycles(300);
   dt_recover();
   axi_posted_okay_only = 1'b1;
   dt_expect_bucket(LevelRoute, index, dt_stored(LevelRoute, old_image), "bucket behind the drop");
-  dt_expect_vrf(vrf, '0, "link behind the drop");
+  dt_expect_vrf(new_vrf, '0, "link behind the drop");
 
-  // Send the change again
+  // Send both changes again
   change = new();
   change.vrf = vrf;
   change.whole = 1'b1;
@@ -735,13 +749,12 @@ task automatic test_overflow_mid_data();
   ref_model.begin_change(change);
   window = window_open(1'b1);
   write_bucket(LevelRoute, index, new_image);
-  cmd_write_vrf(vrf, 1'b1, LevelRoute, index);
   engine_wait_idle();
   window_close(window);
   ref_model.commit();
-  source_refresh();
+  dt_link_vrf(new_vrf, LevelRoute, index, routes);
   send_key(vrf, 128'h2001_0db8 << 96);
-  send_key(vrf, 128'h2001_0db9 << 96);
+  send_key(new_vrf, 128'h2001_0db9 << 96);
   wait_cycles(300);
   dt_expect(RegStatus, 0, "STATUS after the recovery");
   dt_expect_bucket(LevelRoute, index, dt_stored(LevelRoute, new_image),
