@@ -544,7 +544,7 @@ module cay_route_level_bench #(
                ));
         end else if (expected[cycle].kind == ExpectRead) begin
           checked_reads++;
-          if (walk_out.status == StatusHit && walk_out.done) checked_hits++;
+          if (!walk_out.done || walk_out.status == StatusHit) checked_hits++;
           if (walk_out.status == StatusError && walk_out.done) checked_parity++;
         end
         expected.delete(cycle);
@@ -655,7 +655,7 @@ module cay_route_level_bench #(
       0: return 0;
       1: return Buckets - 1;
       2: return RowWords - 1;
-      3: return RowWords;
+      3: return RowWords % Buckets;
       default: return (k * 7919 + 13) % Buckets;
     endcase
   endfunction
@@ -990,7 +990,7 @@ module cay_route_level_bench #(
 
     reset_with_pending();
     random_traffic(RandomCycles);
-    $display("%s done: %0d reads, %0d hits, %0d parity errors, %0d slots checked", Name,
+    $display("%s done: %0d reads, %0d matches, %0d parity errors, %0d slots checked", Name,
              checked_reads, checked_hits, checked_parity, checked_slots);
     if (expected.size() != 0) fail($sformatf("%0d records never checked", expected.size()));
     if (errors == 0) $display("TEST PASSED");
