@@ -794,7 +794,21 @@ module cay_route_level_bench #(
     idle(Latency);
 
     // Parity written wrong through the slot, then flipped through the hierarchy
-    phase = "directed parity";
+    phase   = "directed parity";
+
+    // Corrupt the payload of the matching entry past the next level's buckets
+    index   = spread_index(5);
+    entries = {};
+    entries.push_back(make_entry(0, '0, RouteLevel ? 16'h1234 : NextBuckets - 1));
+    word = make_word(0, entries);
+    write_bucket(index, word);
+    flip_stored_bit(index, 13);
+    key_at(index, random_addr());
+    idle(Latency);
+    flip_stored_bit(index, 13);
+    key_at(index, random_addr());
+    idle(Latency);
+
     index = spread_index(0);
     word  = memory[index];
     word[DataBits] ^= 1'b1;
