@@ -577,6 +577,27 @@ task automatic test_cmd_errors();
   dt_expect_status(0, "WRITE_VRF after the errors");
   dt_expect_vrf(55, vrf_word(1'b1, 3, 1000), "WRITE_VRF after the errors");
 
+  // Keep a command written right behind the clearing write
+  axi_valid_gap_percent = 0;
+  axi_bready_percent = 100;
+  cmd_word(command_word(cay_route_op_e'(0), 1, 0));
+  dt_expect_status(32'(1) << StatusInvalidCommandBit, "invalid opcode before a quick clear");
+  void'(axi_post(RegStatus, 32'(CommandErrorMask)));
+  void'(axi_post(RegCmd, command_word(OpWriteVrf, LevelRoute, 9, 56, 1'b1)));
+  dt_expect_status(0, "command behind the clearing write");
+  fifo_room_reset();
+  staged_forget();
+  dt_expect_vrf(56, vrf_word(1'b1, LevelRoute, 9), "command behind the clearing write");
+
+  // Clear bits that are not set while commands wait, which flushes nothing
+  for (int k = 0; k < 10; k++) cmd_read_bucket(LevelRoute, 0);
+  cmd_write_vrf(57, 1'b1, LevelRoute, 10);
+  void'(axi_post(RegStatus, 32'h3f));
+  dt_expect_status(0, "STATUS after clearing bits that were clear");
+  dt_expect_vrf(57, vrf_word(1'b1, LevelRoute, 10), "command queued across a clear of clear bits");
+  axi_valid_gap_percent = 20;
+  axi_bready_percent = 80;
+
   // Reject an upper bucket without its default child, with irq
   begin
     dt_entry_t entries[$];
