@@ -437,8 +437,8 @@ and the capacity shapes were recomputed and found sound.
      - The throughput target counts slot commands, one every 64 cycles. The
        specification gives the command path's rate, and a staged image can
        be written again by one command.
-     - ``route_throughput_updates`` (slots to every level, VRF writes and
-       reads)
+     - ``route_throughput`` (one slot command every 64 cycles, bucket writes
+       to every level, VRF writes and reads)
    * - RL5
      - The host rewrites bad bucket X and clears the parity bit in the cycle
        in which a key hits bad bucket Y. The set wins, but the captured

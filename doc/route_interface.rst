@@ -974,8 +974,45 @@ shapes, and every key's result then equals the reference model's answer:
    * - Shorter than /28, ::/0 included
      - 0.5
 
-The buckets that each shape uses at each level are given by the shape
-generator's report.
+The testbench's shape generator builds each shape from a seed, and its host
+model places the buckets. With the seeds of the test list, the shapes use
+these buckets (``make test``, tests ``route_capacity_public``,
+``route_capacity_hosts``, ``route_capacity_isolated`` and
+``route_capacity_nesting``). The counts move a little with the seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shape
+     - Level 1
+     - Level 2
+     - Level 3
+     - Route level
+   * - Public table
+     - 1
+     - 15
+     - 457
+     - 16,902
+   * - Data-centre hosts
+     - 0
+     - 16
+     - 255
+     - 8,465
+   * - Isolated hosts
+     - 1
+     - 16
+     - 506
+     - 16,890
+   * - Nesting
+     - 0
+     - 1
+     - 2
+     - 12
+
+In the public table the large VRF starts at level 1 and each small VRF at the
+route level. Each data-centre VRF starts at level 2. Isolated hosts added one
+at a time to the isolated-hosts shape are rejected at 19,921 routes, when all
+20,480 route-level buckets are in use (``route_capacity_reject``).
 
 Update protocol model
 ---------------------
