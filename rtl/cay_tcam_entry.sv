@@ -32,6 +32,7 @@ module cay_tcam_entry
 );
 
   logic                   entry_clk;
+  logic                   field_clk;
   logic             [1:0] valid_q;
   cay_rule_fields_t       value_q;
   cay_rule_fields_t       care_q;
@@ -48,6 +49,15 @@ module cay_tcam_entry
       .en_i     (select_i | retire_i),
       .test_en_i(test_en_i),
       .clk_o    (entry_clk)
+  );
+
+  // Open the field clock for field writes only, because the retire copy
+  // leaves the shared fields as they are
+  cay_clock_gate u_field_gate (
+      .clk_i    (clk_i),
+      .en_i     (select_i & write_fields_i),
+      .test_en_i(test_en_i),
+      .clk_o    (field_clk)
   );
 
   // Store valid bits per epoch
@@ -74,7 +84,7 @@ module cay_tcam_entry
   end
 
   // Store shared fields
-  always_ff @(posedge entry_clk) begin
+  always_ff @(posedge field_clk) begin
     if (select_i && write_fields_i) begin
       value_q <= value_i;
       care_q  <= care_i;

@@ -185,6 +185,15 @@ module cay_match_tb
     };
   end
 
+  // Clock of the value and care flops of every entry
+  for (genvar b = 0; b < BankCount; b++) begin : gen_field_bank
+    for (genvar e = 0; e < BankEntries; e++) begin : gen_field_entry
+      always @(posedge u_array.gen_bank[b].u_bank.gen_entry[e].u_entry.field_clk) begin
+        check_field_edge(b * BankEntries + e);
+      end
+    end
+  end
+
   // Reference state
   rule_t                            rules         [RuleCount];
   logic          [ ActionWidth-1:0] actions       [RuleCount];
@@ -236,6 +245,10 @@ module cay_match_tb
   operand_t                         operand_last  [BankCount];
   item_t                            operand_item;
   bit                               operand_armed;
+
+  // Field writes sent to each rule and not yet seen on its field flops
+  int                               field_due     [RuleCount];
+  int                               field_edges;
 
   // Report an error and stop after too many
   function automatic void fail(string message);
@@ -453,6 +466,19 @@ module cay_match_tb
     return {search, covered, it.epoch};
   endfunction
 
+  // Count a clock edge of a rule's value and care flops against the field
+  // writes sent to it. Edges while test_en forces every gate open are not
+  // counted.
+  function automatic void check_field_edge(int index);
+    if (test_en) return;
+    if (field_due[index] == 0) begin
+      fail($sformatf("value and care flops of rule %0d clocked without a field write", index));
+    end else begin
+      field_due[index]--;
+      field_edges++;
+    end
+  endfunction
+
   // Banks that the key's mask enables load its operands, and every other bank
   // holds its operands unchanged. Reset cycles are only sampled, because the
   // side inputs stay as they were.
@@ -591,6 +617,7 @@ module cay_match_tb
     // Hold reset with nothing scheduled
     rst_ni = !plan_reset;
     if (plan_reset) begin
+      field_due    = '{default: 0};
       result_ready = 1'b0;
       retire       = 1'b0;
       slot_load    = 1'b0;
@@ -622,6 +649,9 @@ module cay_match_tb
       slot_ctl   = plan_ctl;
       slot_data  = plan_data;
       slot_until = start + int'(SlotHoldCycles) - 1;
+      if (plan_ctl.op == SlotWrite && plan_ctl.table_id == TableRule) begin
+        field_due[plan_ctl.index[RuleIndexWidth-1:0]]++;
+      end
       model_slot(plan_ctl, plan_data);
       slots_sent++;
     end else if (slot_free()) begin
@@ -1353,6 +1383,8 @@ module cay_match_tb
     operand_holds = 0;
     operand_idle  = 0;
     operand_armed = 1'b0;
+    field_due     = '{default: 0};
+    field_edges   = 0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     $display("match testbench, counters %0d", CountersEn);
 
@@ -1425,7 +1457,10 @@ module cay_match_tb
     $display("[%0d] bank operands: %0d loads, %0d suppressed by the key's mask, %0d bubbles held",
              cycle, operand_loads, operand_holds, operand_idle);
     if (results_seen == 0 || hits_seen == 0) fail("no traffic reached the sink");
+    $display("[%0d] value and care flops: %0d clock edges, each for a field write", cycle,
+             field_edges);
     if (operand_loads == 0 || operand_holds == 0) fail("no key both loaded and skipped a bank");
+    if (field_edges == 0 || flips_done == 0) fail("no field write or retire copy was checked");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
