@@ -2,6 +2,18 @@
 
 package cay_acl_pkg;
 
+  // Epoch pairs and bytes
+  localparam int unsigned EpochCount = 2;
+  localparam int unsigned ByteBits = 8;
+
+  // AXI4-Lite port and register words
+  localparam int unsigned AxiAddrWidth = 12;
+  localparam int unsigned AxiDataWidth = 32;
+  localparam int unsigned AxiStrbWidth = AxiDataWidth / ByteBits;
+  localparam int unsigned AxiProtWidth = 3;
+  localparam int unsigned AxiRespWidth = 2;
+  localparam int unsigned RegWidth = AxiDataWidth;
+
   // Key fields
   localparam int unsigned TagWidth = 16;
   localparam int unsigned VrfWidth = 10;
@@ -46,14 +58,16 @@ package cay_acl_pkg;
   localparam int unsigned ResultChunkCount = 8;
   localparam int unsigned SkipBytesMax = 8;
   localparam int unsigned LeafBitsWidth = 120;
-  localparam int unsigned ChunkBytes = ChunkBits / 8;
+  localparam int unsigned ChunkBytes = ChunkBits / ByteBits;
   localparam int unsigned ByteCountWidth = 4;
+  localparam int unsigned SkipCountWidth = $clog2(SkipBytesMax + 1);
+  localparam int unsigned PrefixLenWidth = $clog2(AddrWidth + 1);
 
   // Queues and command path
   localparam int unsigned ResultQueueDepth = 64;
   localparam int unsigned CmdFifoDepth = 64;
   localparam int unsigned StagingWords = 33;
-  localparam int unsigned StagingBits = StagingWords * 32;
+  localparam int unsigned StagingBits = StagingWords * RegWidth;
   localparam int unsigned StagingWordIndexWidth = 6;
   localparam int unsigned CmdIndexWidth = 16;
 
@@ -84,8 +98,8 @@ package cay_acl_pkg;
   localparam int unsigned SlotHoldCycles = Latency;
 
   // Register window identity
-  localparam logic [31:0] IdValue = 32'h4341_594C;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [RegWidth-1:0] IdValue = 32'h4341_594C;
+  localparam logic [RegWidth-1:0] VersionValue = 32'h0001_0000;
 
   // Key on the input port
   typedef struct packed {
@@ -140,7 +154,9 @@ package cay_acl_pkg;
   } cay_label_t;
 
   // Update tables
-  typedef enum logic [4:0] {
+  localparam int unsigned TableIdWidth = 5;
+
+  typedef enum logic [TableIdWidth-1:0] {
     TableClass         = 5'd0,
     TableDefaultMask   = 5'd1,
     TableSrcRange      = 5'd2,
@@ -159,19 +175,23 @@ package cay_acl_pkg;
   } cay_table_e;
 
   // Command register opcodes
-  typedef enum logic [2:0] {
+  localparam int unsigned OpcodeWidth = 3;
+
+  typedef enum logic [OpcodeWidth-1:0] {
     OpWrite = 3'd1,
     OpRead  = 3'd2,
     OpFlip  = 3'd3
   } cay_opcode_e;
 
   // Command register layout
+  localparam int unsigned CmdReservedWidth = RegWidth - CmdIndexWidth - TableIdWidth - 1 - OpcodeWidth;
+
   typedef struct packed {
-    logic [CmdIndexWidth-1:0] index;
-    logic [6:0]               reserved;
-    logic [4:0]               table_id;
-    logic                     clear;
-    logic [2:0]               opcode;
+    logic [CmdIndexWidth-1:0]    index;
+    logic [CmdReservedWidth-1:0] reserved;
+    logic [TableIdWidth-1:0]     table_id;
+    logic                        clear;
+    logic [OpcodeWidth-1:0]      opcode;
   } cay_cmd_reg_t;
 
   // Command FIFO entry
@@ -183,11 +203,13 @@ package cay_acl_pkg;
   typedef struct packed {
     cay_entry_kind_e                  kind;
     logic [StagingWordIndexWidth-1:0] word;
-    logic [31:0]                      payload;
+    logic [RegWidth-1:0]              payload;
   } cay_cmd_entry_t;
 
   // Update slot bus, held by the engine while its slot is in flight
-  typedef enum logic [1:0] {
+  localparam int unsigned SlotOpWidth = 2;
+
+  typedef enum logic [SlotOpWidth-1:0] {
     SlotIdle  = 2'd0,
     SlotWrite = 2'd1,
     SlotRead  = 2'd2
@@ -202,6 +224,7 @@ package cay_acl_pkg;
     logic                     epoch;
     logic [CmdIndexWidth-1:0] index;
   } cay_slot_ctl_t;
+
 
   // Read-back registers of the register window, zero-extended table images
   typedef logic [StagingBits-1:0] cay_rdata_t;
@@ -233,8 +256,8 @@ package cay_acl_pkg;
 
   // Trie result entry, one label half per epoch
   typedef struct packed {
-    logic [1:0]       valid;
-    cay_label_t [1:0] half;
+    logic [EpochCount-1:0]       valid;
+    cay_label_t [EpochCount-1:0] half;
   } cay_trie_result_t;
 
   // Child chunk of a bitmap node
@@ -255,14 +278,19 @@ package cay_acl_pkg;
     WordLeaf = 1'b1
   } cay_word_kind_e;
 
-  // Bitmap node, one trie word
+  // Bitmap node, one trie word, padded to TrieWordWidth
+  localparam int unsigned NodeReservedWidth = TrieWordWidth - 1 - EpochCount - StageIndexWidth
+      - SkipCountWidth - ByteBits * SkipBytesMax - ChunkCount * $bits(
+      cay_chunk_t
+  ) - ResultChunkCount * ResultIndexWidth - ExternalBits - InternalBits;
+
   typedef struct packed {
     cay_word_kind_e                                    word_kind;
-    logic [2:0]                                        reserved;
-    logic [1:0]                                        valid;
+    logic [NodeReservedWidth-1:0]                      reserved;
+    logic [EpochCount-1:0]                             valid;
     logic [StageIndexWidth-1:0]                        depth;
-    logic [3:0]                                        skip;
-    logic [8*SkipBytesMax-1:0]                         skip_bytes;
+    logic [SkipCountWidth-1:0]                         skip;
+    logic [ByteBits*SkipBytesMax-1:0]                  skip_bytes;
     cay_chunk_t [ChunkCount-1:0]                       chunk;
     logic [ResultChunkCount-1:0][ResultIndexWidth-1:0] result_base;
     logic [ExternalBits-1:0]                           external;
@@ -271,15 +299,19 @@ package cay_acl_pkg;
 
   // Leaf record, four to a trie word
   typedef struct packed {
-    logic [1:0]                  valid;
-    logic [7:0]                  length;
+    logic [EpochCount-1:0]       valid;
+    logic [PrefixLenWidth-1:0]   length;
     logic [ResultIndexWidth-1:0] result;
     logic [LeafBitsWidth-1:0]    bits;
   } cay_leaf_record_t;
 
+  localparam int unsigned LeafReservedWidth = TrieWordWidth - 1 - LeafRecordsPerWord * $bits(
+      cay_leaf_record_t
+  );
+
   typedef struct packed {
     cay_word_kind_e                            word_kind;
-    logic [446:0]                              reserved;
+    logic [LeafReservedWidth-1:0]              reserved;
     cay_leaf_record_t [LeafRecordsPerWord-1:0] record;
   } cay_trie_leaf_word_t;
 
@@ -301,7 +333,14 @@ package cay_acl_pkg;
   } cay_status_t;
 
   localparam int unsigned StatusWidth = $bits(cay_status_t);
-  localparam logic [StatusWidth-1:0] CommandErrorMask = 5'b01111;
+  // Command errors halt the engine, an epoch fault does not
+  localparam cay_status_t CommandErrorMask = '{
+      epoch_fault: 1'b0,
+      discarded: 1'b1,
+      range: 1'b1,
+      invalid: 1'b1,
+      overflow: 1'b1
+  };
 
   // Pipeline control that travels with every key or slot marker
   typedef struct packed {
@@ -314,7 +353,7 @@ package cay_acl_pkg;
   // and the bits below it in its own byte
   typedef struct packed {
     logic [ChunkBytes-1:0][ByteCountWidth-1:0] byte_counts;
-    logic [6:0]                                low_bits;
+    logic [ByteBits-2:0]                       low_bits;
   } cay_rank_t;
 
   // Walk state from one trie stage to the next, flags reset and data not. A
@@ -384,7 +423,7 @@ package cay_acl_pkg;
   localparam int unsigned TrieRootBits = $bits(cay_trie_root_t);
 
   localparam int unsigned RangeBits = $bits(cay_range_t);
-  localparam int unsigned RuleValidBits = 2;
+  localparam int unsigned RuleValidBits = EpochCount;
 
   function automatic int unsigned max_bits(int unsigned a, int unsigned b);
     return (a > b) ? a : b;

@@ -29,7 +29,7 @@ module cay_key_frontend
     output cay_side_t                             side_o
 );
 
-  localparam int unsigned CopyCount = 2;
+  localparam int unsigned CopyCount = EpochCount;
   localparam int unsigned CreditWidth = $clog2(ResultQueueDepth + 1);
   localparam logic [CreditWidth-1:0] CreditMax = CreditWidth'(ResultQueueDepth);
   localparam int unsigned ClassIndexWidth = $clog2(ClassCount);

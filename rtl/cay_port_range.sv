@@ -20,7 +20,7 @@ module cay_port_range
     output logic           [RangeReadBits-1:0] rd_data_o
 );
 
-  localparam int unsigned CopyCount = 2;
+  localparam int unsigned CopyCount = EpochCount;
   localparam int unsigned FieldCount = 2;
   localparam int unsigned FieldSrc = 0;
   localparam int unsigned FieldDst = 1;

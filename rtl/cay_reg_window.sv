@@ -13,25 +13,25 @@ module cay_reg_window
     input logic rst_ni,
 
     // AXI4-Lite slave
-    input  logic        s_axi_awvalid_i,
-    output logic        s_axi_awready_o,
-    input  logic [11:0] s_axi_awaddr_i,
-    input  logic [ 2:0] s_axi_awprot_i,
-    input  logic        s_axi_wvalid_i,
-    output logic        s_axi_wready_o,
-    input  logic [31:0] s_axi_wdata_i,
-    input  logic [ 3:0] s_axi_wstrb_i,
-    output logic        s_axi_bvalid_o,
-    input  logic        s_axi_bready_i,
-    output logic [ 1:0] s_axi_bresp_o,
-    input  logic        s_axi_arvalid_i,
-    output logic        s_axi_arready_o,
-    input  logic [11:0] s_axi_araddr_i,
-    input  logic [ 2:0] s_axi_arprot_i,
-    output logic        s_axi_rvalid_o,
-    input  logic        s_axi_rready_i,
-    output logic [31:0] s_axi_rdata_o,
-    output logic [ 1:0] s_axi_rresp_o,
+    input  logic                    s_axi_awvalid_i,
+    output logic                    s_axi_awready_o,
+    input  logic [AxiAddrWidth-1:0] s_axi_awaddr_i,
+    input  logic [AxiProtWidth-1:0] s_axi_awprot_i,
+    input  logic                    s_axi_wvalid_i,
+    output logic                    s_axi_wready_o,
+    input  logic [AxiDataWidth-1:0] s_axi_wdata_i,
+    input  logic [AxiStrbWidth-1:0] s_axi_wstrb_i,
+    output logic                    s_axi_bvalid_o,
+    input  logic                    s_axi_bready_i,
+    output logic [AxiRespWidth-1:0] s_axi_bresp_o,
+    input  logic                    s_axi_arvalid_i,
+    output logic                    s_axi_arready_o,
+    input  logic [AxiAddrWidth-1:0] s_axi_araddr_i,
+    input  logic [AxiProtWidth-1:0] s_axi_arprot_i,
+    output logic                    s_axi_rvalid_o,
+    input  logic                    s_axi_rready_i,
+    output logic [AxiDataWidth-1:0] s_axi_rdata_o,
+    output logic [AxiRespWidth-1:0] s_axi_rresp_o,
 
     // Command FIFO to the engine
     output logic           cmd_valid_o,
@@ -59,13 +59,17 @@ module cay_reg_window
     output logic irq_o
 );
 
-  localparam int unsigned AxiAddrWidth = 12;
   localparam int unsigned QueueDepth = CmdFifoDepth - 1;
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned FifoCountWidth = $clog2(CmdFifoDepth + 1);
   localparam int unsigned EntryWidth = $bits(cay_cmd_entry_t);
   localparam int unsigned WordWidth = StagingWordIndexWidth;
-  localparam int unsigned RespWidth = 2;
+  localparam int unsigned RespWidth = AxiRespWidth;
+
+  // Split an address into page, word and byte
+  localparam int unsigned ByteOffsetWidth = $clog2(AxiStrbWidth);
+  localparam int unsigned PageLsb = ByteOffsetWidth + WordWidth;
+  localparam int unsigned PageWidth = AxiAddrWidth - PageLsb;
 
   // Name the register offsets
   localparam logic [AxiAddrWidth-1:0] AddrId = 12'h000;
@@ -78,8 +82,8 @@ module cay_reg_window
   localparam logic [AxiAddrWidth-1:0] AddrCmd = 12'h01C;
   localparam logic [AxiAddrWidth-1:0] AddrLookups = 12'h020;
   localparam logic [AxiAddrWidth-1:0] AddrBanks = 12'h024;
-  localparam logic [3:0] PageData = 4'h1;
-  localparam logic [3:0] PageReadback = 4'h2;
+  localparam logic [PageWidth-1:0] PageData = PageWidth'(1);
+  localparam logic [PageWidth-1:0] PageReadback = PageWidth'(2);
 
   localparam logic [RespWidth-1:0] RespOkay = 2'b00;
   localparam logic [RespWidth-1:0] RespSlverr = 2'b10;
@@ -98,59 +102,61 @@ module cay_reg_window
   localparam int unsigned SelectCount = 10;
 
   // Buffer entries: decoded write flags and word, decoded read select and word
-  localparam int unsigned AddressEntryWidth = 5 + WordWidth;
+  localparam int unsigned WriteFlagCount = 5;
+  localparam int unsigned AddressEntryWidth = WriteFlagCount + WordWidth;
   localparam int unsigned ReadEntryWidth = 1 + SelectCount + WordWidth;
-  localparam int unsigned ReadResponseWidth = RespWidth + 32;
+  localparam int unsigned ReadResponseWidth = RespWidth + AxiDataWidth;
 
   // Match a word of the DATA or READBACK page
-  function automatic logic word_page_hit(logic [AxiAddrWidth-1:0] addr, logic [3:0] page);
-    return (addr[11:8] == page) && (addr[1:0] == 2'b00) && (32'(addr[7:2]) < StagingWords);
+  function automatic logic word_page_hit(logic [AxiAddrWidth-1:0] addr, logic [PageWidth-1:0] page);
+    return (addr[PageLsb+:PageWidth] == page) && (addr[ByteOffsetWidth-1:0] == '0)
+        && (32'(addr[ByteOffsetWidth+:WordWidth]) < StagingWords);
   endfunction
 
-  logic                                         open_q;
+  logic                                                 open_q;
 
-  logic           [AddressEntryWidth-1:0]       address_capture;
-  logic           [AddressEntryWidth-1:0]       address_entry;
-  logic                                         address_valid;
-  logic           [                 31:0]       write_value;
-  logic                                         value_valid;
-  logic                                         write_room;
-  logic                                         write_execute;
-  logic           [        RespWidth-1:0]       write_resp;
-  logic           [   ReadEntryWidth-1:0]       read_capture;
-  logic           [   ReadEntryWidth-1:0]       read_entry;
-  logic                                         read_valid;
-  logic                                         read_room;
-  logic                                         read_execute;
-  logic           [ReadResponseWidth-1:0]       read_response;
+  logic           [AddressEntryWidth-1:0]               address_capture;
+  logic           [AddressEntryWidth-1:0]               address_entry;
+  logic                                                 address_valid;
+  logic           [     AxiDataWidth-1:0]               write_value;
+  logic                                                 value_valid;
+  logic                                                 write_room;
+  logic                                                 write_execute;
+  logic           [        RespWidth-1:0]               write_resp;
+  logic           [   ReadEntryWidth-1:0]               read_capture;
+  logic           [   ReadEntryWidth-1:0]               read_entry;
+  logic                                                 read_valid;
+  logic                                                 read_room;
+  logic                                                 read_execute;
+  logic           [ReadResponseWidth-1:0]               read_response;
 
-  cay_status_t                                  status_q;
-  cay_status_t                                  status_d;
-  cay_status_t                                  status_set;
-  cay_status_t                                  status_clear;
-  logic           [      StatusWidth-1:0]       irq_enable_q;
-  logic           [      StatusWidth-1:0]       irq_enable_d;
-  logic                                         irq_q;
-  logic                                         readback_valid_q;
-  logic                                         readback_set_q;
-  logic           [         ReadBits-1:0]       readback_q;
-  logic           [                 31:0]       lookups_q;
-  logic           [                 31:0]       banks_q;
+  cay_status_t                                          status_q;
+  cay_status_t                                          status_d;
+  cay_status_t                                          status_set;
+  cay_status_t                                          status_clear;
+  logic           [      StatusWidth-1:0]               irq_enable_q;
+  logic           [      StatusWidth-1:0]               irq_enable_d;
+  logic                                                 irq_q;
+  logic                                                 readback_valid_q;
+  logic                                                 readback_set_q;
+  logic           [         ReadBits-1:0]               readback_q;
+  logic           [         RegWidth-1:0]               lookups_q;
+  logic           [         RegWidth-1:0]               banks_q;
 
-  logic                                         fifo_push;
-  logic                                         fifo_full;
-  logic                                         fifo_empty;
-  logic           [   FifoCountWidth-1:0]       fifo_count;
-  logic                                         queue_pop;
-  logic                                         queue_full;
-  logic                                         queue_empty;
-  logic           [  QueueCountWidth-1:0]       queue_count;
-  logic           [       EntryWidth-1:0]       queue_data;
-  logic                                         head_free;
-  logic                                         head_valid_q;
-  cay_cmd_entry_t                               head_q;
-  cay_cmd_entry_t                               push_entry;
-  logic           [     StagingWords-1:0][31:0] readback_words;
+  logic                                                 fifo_push;
+  logic                                                 fifo_full;
+  logic                                                 fifo_empty;
+  logic           [   FifoCountWidth-1:0]               fifo_count;
+  logic                                                 queue_pop;
+  logic                                                 queue_full;
+  logic                                                 queue_empty;
+  logic           [  QueueCountWidth-1:0]               queue_count;
+  logic           [       EntryWidth-1:0]               queue_data;
+  logic                                                 head_free;
+  logic                                                 head_valid_q;
+  cay_cmd_entry_t                                       head_q;
+  cay_cmd_entry_t                                       push_entry;
+  logic           [     StagingWords-1:0][RegWidth-1:0] readback_words;
 
   // Open the window one cycle after init, together with the registered key ready
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -192,7 +198,12 @@ module cay_reg_window
   assign decode_error = decode_readonly
                      || !(decode_status || decode_irq_enable || decode_cmd || decode_data);
   assign address_capture = {
-    decode_status, decode_irq_enable, decode_cmd, decode_data, decode_error, s_axi_awaddr_i[7:2]
+    decode_status,
+    decode_irq_enable,
+    decode_cmd,
+    decode_data,
+    decode_error,
+    s_axi_awaddr_i[ByteOffsetWidth+:WordWidth]
   };
 
   // Buffer the write address and data apart
@@ -211,7 +222,7 @@ module cay_reg_window
   );
 
   cay_axi_buffer #(
-      .Width(32)
+      .Width(AxiDataWidth)
   ) u_value_buffer (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -248,7 +259,7 @@ module cay_reg_window
 
   // Clear the read-back valid bit on a READ that is dropped too, so the host never takes the
   // previous READ's data for its own.
-  assign read_pushed = write_execute && write_cmd && (write_value[2:0] == OpRead);
+  assign read_pushed = write_execute && write_cmd && (write_value[OpcodeWidth-1:0] == OpRead);
 
   // Build the FIFO entry
   always_comb begin
@@ -375,7 +386,7 @@ module cay_reg_window
       banks_q   <= '0;
     end else if (lookup_i) begin
       lookups_q <= lookups_q + 1'b1;
-      banks_q   <= banks_q + 32'(lookup_banks_i);
+      banks_q   <= banks_q + RegWidth'(lookup_banks_i);
     end
   end
 
@@ -407,7 +418,9 @@ module cay_reg_window
     endcase
   end
 
-  assign read_capture = {decode_read_error, decode_select, s_axi_araddr_i[7:2]};
+  assign read_capture = {
+    decode_read_error, decode_select, s_axi_araddr_i[ByteOffsetWidth+:WordWidth]
+  };
 
   cay_axi_buffer #(
       .Width(ReadEntryWidth)
@@ -427,19 +440,19 @@ module cay_reg_window
   logic                   read_error;
   logic [SelectCount-1:0] read_select;
   logic [  WordWidth-1:0] read_word;
-  logic [           31:0] read_data;
-  logic [           31:0] build_word;
-  logic [           31:0] engine_word;
+  logic [   RegWidth-1:0] read_data;
+  logic [   RegWidth-1:0] build_word;
+  logic [   RegWidth-1:0] engine_word;
 
   assign {read_error, read_select, read_word} = read_entry;
   assign read_execute = read_valid && read_room;
 
   // Select the registers as they stand at the start of the cycle
   assign readback_words = StagingBits'(readback_q);
-  assign build_word = {29'd0, CountersEn, PortRangeEn, SrcTrieEn};
-  assign engine_word = {
-    27'd0, readback_valid_q, open_q, drain_pending_i, !fifo_empty || engine_busy_i, epoch_i
-  };
+  assign build_word = RegWidth'({CountersEn, PortRangeEn, SrcTrieEn});
+  assign engine_word = RegWidth'({
+    readback_valid_q, open_q, drain_pending_i, !fifo_empty || engine_busy_i, epoch_i
+  });
 
   always_comb begin
     read_data = '0;
@@ -447,10 +460,10 @@ module cay_reg_window
     if (read_select[SelectVersion]) read_data = read_data | VersionValue;
     if (read_select[SelectBuild]) read_data = read_data | build_word;
     if (read_select[SelectEngine]) read_data = read_data | engine_word;
-    if (read_select[SelectStatus]) read_data = read_data | 32'(status_q);
-    if (read_select[SelectIrqEnable]) read_data = read_data | 32'(irq_enable_q);
+    if (read_select[SelectStatus]) read_data = read_data | RegWidth'(status_q);
+    if (read_select[SelectIrqEnable]) read_data = read_data | RegWidth'(irq_enable_q);
     if (read_select[SelectFifoFree]) begin
-      read_data = read_data | (32'(CmdFifoDepth) - 32'(fifo_count));
+      read_data = read_data | (RegWidth'(CmdFifoDepth) - RegWidth'(fifo_count));
     end
     if (read_select[SelectLookups]) read_data = read_data | lookups_q;
     if (read_select[SelectBanks]) read_data = read_data | banks_q;
@@ -541,7 +554,7 @@ module cay_reg_window
   `CAY_ASSERT(NoPushWhenFull_A, fifo_push |-> !fifo_full)
   `CAY_ASSERT(QueueFullNeedsPop_A, fifo_push && queue_full |-> queue_pop)
   `CAY_ASSERT(FlushNotWithPush_A, !(flush_o && fifo_push))
-  `CAY_ASSERT(HaltFollowsStatus_A, halt_o == |status_q[StatusWidth-2:0])
+  `CAY_ASSERT(HaltFollowsStatus_A, halt_o == ((status_q & CommandErrorMask) != '0))
 
   // Check the read-back capture
   `CAY_ASSERT_KNOWN(ReadbackReturnKnown_A, rd_valid_i)

@@ -66,7 +66,7 @@ module cay_resolve
   logic                                                     action_ce;
   logic          [ RuleIndexWidth-1:0]                      action_addr;
   logic          [    ActionWidth-1:0]                      action_rdata;
-  logic          [                1:0][    ActionWidth-1:0] default_q;
+  logic          [     EpochCount-1:0][    ActionWidth-1:0] default_q;
   logic                                                     fetch_valid_q;
   logic                                                     fetch_epoch_q;
   logic          [       TagWidth-1:0]                      fetch_tag_q;

@@ -28,12 +28,23 @@ module cay_sram_array #(
 `endif
 
   if (UseMacros) begin : gen_macros
+    // Name the macro geometries
+    localparam int unsigned RegfileWords = 128;
+    localparam int unsigned RegfileWidth = 64;
+    localparam int unsigned WideRamWords = 256;
+    localparam int unsigned ShortRamWords = 64;
+    localparam int unsigned WideRamWidth = 256;
+    localparam int unsigned NarrowRamWords = 2048;
+    localparam int unsigned NarrowRamWidth = 39;
+
     // Take 256-bit wide macros for wide words, 64 words deep below 256 words
-    localparam bit WideWords = SinglePort && ((Width % 256) == 0);
-    localparam bit WideMacro = WideWords && ((Words % 256) == 0);
-    localparam bit ShortMacro = WideWords && !WideMacro && ((Words % 64) == 0);
-    localparam int unsigned MacroWords = !SinglePort ? 128 : WideMacro ? 256 : ShortMacro ? 64 : 2048;
-    localparam int unsigned MacroWidth = !SinglePort ? 64 : (WideMacro || ShortMacro) ? 256 : 39;
+    localparam bit WideWords = SinglePort && ((Width % WideRamWidth) == 0);
+    localparam bit WideMacro = WideWords && ((Words % WideRamWords) == 0);
+    localparam bit ShortMacro = WideWords && !WideMacro && ((Words % ShortRamWords) == 0);
+    localparam int unsigned MacroWords = !SinglePort ? RegfileWords : WideMacro ? WideRamWords
+        : ShortMacro ? ShortRamWords : NarrowRamWords;
+    localparam int unsigned MacroWidth = !SinglePort ? RegfileWidth
+        : (WideMacro || ShortMacro) ? WideRamWidth : NarrowRamWidth;
     localparam int unsigned MacroAddrWidth = $clog2(MacroWords);
     localparam int unsigned Rows = (Words + MacroWords - 1) / MacroWords;
     localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;

@@ -39,39 +39,39 @@ module cay_tcam_array
 
   localparam int unsigned CountWidth = BankIndexWidth + 1;
 
-  cay_search_key_t                            key;
-  cay_label_pair_t                            key_cover;
-  logic            [     CountWidth-1:0]      bank_count;
-  cay_pipe_ctl_t                              operand_ctl_q;
-  logic            [       TagWidth-1:0]      operand_tag_q;
-  cay_pipe_ctl_t                              hit_ctl_q;
-  logic            [       TagWidth-1:0]      hit_tag_q;
-  logic                                       lookup_q;
-  logic            [     CountWidth-1:0]      lookup_banks_q;
-  cay_slot_ctl_t                              slot_q;
-  logic            [  ArraySlotBits-1:0]      slot_data_q;
-  logic                                       slot_ahead;
-  logic                                       rule_slot;
-  logic                                       slot_here;
-  logic                                       write_rule;
-  logic                                       write_valid_only;
-  logic                                       read_valid;
-  logic                                       write_any;
-  logic            [ RuleIndexWidth-1:0]      slot_index;
-  logic            [ BankIndexWidth-1:0]      slot_bank;
-  logic            [EntryIndexWidth-1:0]      slot_entry;
-  cay_rule_write_t                            wdata;
-  logic                                       wvalid;
-  logic            [                1:0]      write_label;
-  logic            [                1:0]      write_valid;
-  logic            [                1:0]      copy_half;
-  logic            [      BankCount-1:0][1:0] bank_valid;
-  logic            [      RuleCount-1:0]      bank_hits;
-  logic                                       read_bank_q;
-  logic            [ BankIndexWidth-1:0]      read_bank_index_q;
-  logic            [      BankCount-1:0][1:0] read_bank_valid_q;
-  logic                                       rd_valid_q;
-  logic            [                1:0]      rd_bits_q;
+  cay_search_key_t                                       key;
+  cay_label_pair_t                                       key_cover;
+  logic            [     CountWidth-1:0]                 bank_count;
+  cay_pipe_ctl_t                                         operand_ctl_q;
+  logic            [       TagWidth-1:0]                 operand_tag_q;
+  cay_pipe_ctl_t                                         hit_ctl_q;
+  logic            [       TagWidth-1:0]                 hit_tag_q;
+  logic                                                  lookup_q;
+  logic            [     CountWidth-1:0]                 lookup_banks_q;
+  cay_slot_ctl_t                                         slot_q;
+  logic            [  ArraySlotBits-1:0]                 slot_data_q;
+  logic                                                  slot_ahead;
+  logic                                                  rule_slot;
+  logic                                                  slot_here;
+  logic                                                  write_rule;
+  logic                                                  write_valid_only;
+  logic                                                  read_valid;
+  logic                                                  write_any;
+  logic            [ RuleIndexWidth-1:0]                 slot_index;
+  logic            [ BankIndexWidth-1:0]                 slot_bank;
+  logic            [EntryIndexWidth-1:0]                 slot_entry;
+  cay_rule_write_t                                       wdata;
+  logic                                                  wvalid;
+  logic            [     EpochCount-1:0]                 write_label;
+  logic            [     EpochCount-1:0]                 write_valid;
+  logic            [     EpochCount-1:0]                 copy_half;
+  logic            [      BankCount-1:0][EpochCount-1:0] bank_valid;
+  logic            [      RuleCount-1:0]                 bank_hits;
+  logic                                                  read_bank_q;
+  logic            [ BankIndexWidth-1:0]                 read_bank_index_q;
+  logic            [      BankCount-1:0][EpochCount-1:0] read_bank_valid_q;
+  logic                                                  rd_valid_q;
+  logic            [     EpochCount-1:0]                 rd_bits_q;
 
   // Assemble the search key
   assign key.labels.src       = src_label_i.label;
@@ -151,7 +151,7 @@ module cay_tcam_array
   assign wvalid = write_rule ? wdata.valid : slot_data_q[0];
 
   // Select the halves written and copied
-  for (genvar h = 0; h < 2; h++) begin : gen_half
+  for (genvar h = 0; h < EpochCount; h++) begin : gen_half
     localparam bit Half = (h == 1);
 
     assign write_label[h] = write_rule && (slot_q.epoch == Half);

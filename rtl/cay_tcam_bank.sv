@@ -23,8 +23,8 @@ module cay_tcam_bank
     input logic                                   write_i,
     input logic             [EntryIndexWidth-1:0] entry_i,
     input logic                                   write_fields_i,
-    input logic             [                1:0] write_label_i,
-    input logic             [                1:0] write_valid_i,
+    input logic             [     EpochCount-1:0] write_label_i,
+    input logic             [     EpochCount-1:0] write_valid_i,
     input cay_rule_fields_t                       value_i,
     input cay_rule_fields_t                       care_i,
     input cay_label_pair_t                        label_value_i,
@@ -32,38 +32,38 @@ module cay_tcam_bank
     input logic                                   wvalid_i,
 
     // Retire copy, applied one cycle later
-    input logic       retire_i,
-    input logic [1:0] copy_half_i,
+    input logic                  retire_i,
+    input logic [EpochCount-1:0] copy_half_i,
 
     // Valid bits of the requested entry, for read-back
-    output logic [1:0] entry_valid_o,
+    output logic [EpochCount-1:0] entry_valid_o,
 
     // Hits, one cycle after the operands
     output logic [BankEntries-1:0] hits_o
 );
 
-  logic                                        active_q;
-  logic                                        operand_clk;
-  cay_search_key_t                             key_q;
-  cay_label_pair_t                             cover_q;
-  logic                                        epoch_q;
-  logic                                        request_clk;
-  logic                                        write_q;
-  logic             [EntryIndexWidth-1:0]      entry_q;
-  logic                                        write_fields_q;
-  logic             [                1:0]      write_label_q;
-  logic             [                1:0]      write_valid_q;
-  cay_rule_fields_t                            value_q;
-  cay_rule_fields_t                            care_q;
-  cay_label_pair_t                             label_value_q;
-  cay_label_pair_t                             label_care_q;
-  logic                                        wvalid_q;
-  logic                                        retire_q;
-  logic             [                1:0]      copy_half_q;
-  logic             [    BankEntries-1:0]      select;
-  logic             [    BankEntries-1:0]      match;
-  logic             [    BankEntries-1:0][1:0] entry_valid;
-  logic             [    BankEntries-1:0]      hits_q;
+  logic                                                   active_q;
+  logic                                                   operand_clk;
+  cay_search_key_t                                        key_q;
+  cay_label_pair_t                                        cover_q;
+  logic                                                   epoch_q;
+  logic                                                   request_clk;
+  logic                                                   write_q;
+  logic             [EntryIndexWidth-1:0]                 entry_q;
+  logic                                                   write_fields_q;
+  logic             [     EpochCount-1:0]                 write_label_q;
+  logic             [     EpochCount-1:0]                 write_valid_q;
+  cay_rule_fields_t                                       value_q;
+  cay_rule_fields_t                                       care_q;
+  cay_label_pair_t                                        label_value_q;
+  cay_label_pair_t                                        label_care_q;
+  logic                                                   wvalid_q;
+  logic                                                   retire_q;
+  logic             [     EpochCount-1:0]                 copy_half_q;
+  logic             [    BankEntries-1:0]                 select;
+  logic             [    BankEntries-1:0]                 match;
+  logic             [    BankEntries-1:0][EpochCount-1:0] entry_valid;
+  logic             [    BankEntries-1:0]                 hits_q;
 
   // Hold operands so a disabled bank does not toggle
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -10,38 +10,38 @@ module cay_tcam_entry
     input logic test_en_i,
 
     // Update controls, shared by every entry except select_i
-    input logic                   select_i,
-    input logic                   retire_i,
-    input logic                   write_fields_i,
-    input logic             [1:0] write_label_i,
-    input logic             [1:0] write_valid_i,
-    input logic             [1:0] copy_half_i,
-    input cay_rule_fields_t       value_i,
-    input cay_rule_fields_t       care_i,
-    input cay_label_pair_t        label_value_i,
-    input cay_label_pair_t        label_care_i,
-    input logic                   wvalid_i,
+    input logic                              select_i,
+    input logic                              retire_i,
+    input logic                              write_fields_i,
+    input logic             [EpochCount-1:0] write_label_i,
+    input logic             [EpochCount-1:0] write_valid_i,
+    input logic             [EpochCount-1:0] copy_half_i,
+    input cay_rule_fields_t                  value_i,
+    input cay_rule_fields_t                  care_i,
+    input cay_label_pair_t                   label_value_i,
+    input cay_label_pair_t                   label_care_i,
+    input logic                              wvalid_i,
 
     // Operands from the bank register
     input cay_search_key_t key_i,
     input cay_label_pair_t cover_i,
     input logic            key_epoch_i,
 
-    output logic       match_o,
-    output logic [1:0] valid_o
+    output logic                  match_o,
+    output logic [EpochCount-1:0] valid_o
 );
 
-  logic                   entry_clk;
-  logic                   field_clk;
-  logic             [1:0] valid_q;
-  cay_rule_fields_t       value_q;
-  cay_rule_fields_t       care_q;
-  cay_label_pair_t  [1:0] label_value_q;
-  cay_label_pair_t  [1:0] label_care_q;
-  cay_label_pair_t        label_value;
-  cay_label_pair_t        label_care;
-  logic                   fields_miss;
-  logic                   label_miss;
+  logic                              entry_clk;
+  logic                              field_clk;
+  logic             [EpochCount-1:0] valid_q;
+  cay_rule_fields_t                  value_q;
+  cay_rule_fields_t                  care_q;
+  cay_label_pair_t  [EpochCount-1:0] label_value_q;
+  cay_label_pair_t  [EpochCount-1:0] label_care_q;
+  cay_label_pair_t                   label_value;
+  cay_label_pair_t                   label_care;
+  logic                              fields_miss;
+  logic                              label_miss;
 
   // Open the entry clock for its own writes and for the retire copy
   cay_clock_gate u_gate (
@@ -61,7 +61,7 @@ module cay_tcam_entry
   );
 
   // Store valid bits per epoch
-  for (genvar h = 0; h < 2; h++) begin : gen_half
+  for (genvar h = 0; h < EpochCount; h++) begin : gen_half
     always_ff @(posedge entry_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q[h] <= 1'b0;

@@ -22,21 +22,24 @@ module cay_trie_decode
     output cay_rank_t                             external_rank_o
 );
 
-  localparam int unsigned AddrBytes = AddrWidth / 8;
+  localparam int unsigned AddrBytes = AddrWidth / ByteBits;
   localparam int unsigned Depths = 1 << StageIndexWidth;
-  localparam int unsigned StrideBits = 8;
+  localparam int unsigned StrideBits = ByteBits;
+  localparam int unsigned ByteSelectWidth = $clog2(ChunkBytes);
+  localparam int unsigned BitSelectWidth = $clog2(ByteBits);
+  localparam int unsigned LowBitsWidth = ByteBits - 1;
   localparam int unsigned InternalPadded = ResultChunkCount * ChunkBits;
   localparam int unsigned InternalIndexWidth = $clog2(InternalPadded);
   localparam int unsigned ChunkSelectWidth = $clog2(ChunkBits);
   localparam int unsigned RankWidth = $bits(cay_rank_t);
 
   typedef logic [ChunkBytes-1:0][ByteCountWidth-1:0] byte_counts_t;
-  typedef logic [ChunkBytes-1:0][7:0] chunk_bytes_t;
+  typedef logic [ChunkBytes-1:0][ByteBits-1:0] chunk_bytes_t;
 
-  logic [AddrBytes-1:0][7:0] addr_bytes;
+  logic [AddrBytes-1:0][ByteBits-1:0] addr_bytes;
   logic [Depths-1:0] depth_hot;
-  logic [7:0][Depths-1:0] key_byte_votes;
-  logic [7:0] key_byte;
+  logic [StrideBits-1:0][Depths-1:0] key_byte_votes;
+  logic [StrideBits-1:0] key_byte;
   logic [SkipBytesMax-1:0][Depths-1:0] skip_equal;
   logic [SkipBytesMax-1:0] skip_mismatch;
   logic [InternalPadded-1:0] internal_padded;
@@ -52,7 +55,7 @@ module cay_trie_decode
   logic [RankWidth-1:0][StrideBits:1] winner_rank;
   logic [ResultIndexWidth-1:0][StrideBits:1] winner_base;
 
-  function automatic logic [ByteCountWidth-1:0] byte_popcount(input logic [7:0] value);
+  function automatic logic [ByteCountWidth-1:0] byte_popcount(input logic [ByteBits-1:0] value);
     return ByteCountWidth'($countones(value));
   endfunction
 
@@ -61,21 +64,22 @@ module cay_trie_decode
   function automatic cay_rank_t rank_below(input byte_counts_t counts, input chunk_bytes_t bytes,
                                            input logic [ChunkSelectWidth-1:0] position);
     cay_rank_t rank;
-    logic [2:0] byte_index;
-    logic [2:0] bit_index;
-    byte_index = position[ChunkSelectWidth-1:3];
-    bit_index  = position[2:0];
+    logic [ByteSelectWidth-1:0] byte_index;
+    logic [BitSelectWidth-1:0] bit_index;
+    byte_index = position[ChunkSelectWidth-1:BitSelectWidth];
+    bit_index  = position[BitSelectWidth-1:0];
     for (int unsigned j = 0; j < ChunkBytes; j++) begin
-      rank.byte_counts[j] = (3'(j) < byte_index) ? counts[j] : '0;
+      rank.byte_counts[j] = (ByteSelectWidth'(j) < byte_index) ? counts[j] : '0;
     end
-    rank.low_bits = bytes[byte_index][6:0] & ((7'(1) << bit_index) - 7'(1));
+    rank.low_bits = bytes[byte_index][LowBitsWidth-1:0]
+                  & ((LowBitsWidth'(1) << bit_index) - LowBitsWidth'(1));
     return rank;
   endfunction
 
   // Number the address bytes from the most significant one
   always_comb begin
     for (int unsigned p = 0; p < AddrBytes; p++) begin
-      addr_bytes[p] = addr_i[AddrWidth-1-8*p-:8];
+      addr_bytes[p] = addr_i[AddrWidth-1-ByteBits*p-:ByteBits];
     end
   end
 
@@ -91,7 +95,7 @@ module cay_trie_decode
 
   // Select the key byte of the node's depth
   always_comb begin
-    for (int unsigned b = 0; b < 8; b++) begin
+    for (int unsigned b = 0; b < StrideBits; b++) begin
       for (int unsigned d = 0; d < Depths; d++) begin
         key_byte_votes[b][d] = depth_hot[d] && addr_bytes[d][b];
       end
@@ -106,9 +110,9 @@ module cay_trie_decode
     for (int unsigned i = 0; i < SkipBytesMax; i++) begin
       for (int unsigned d = 0; d < Depths; d++) begin
         if (d > i) begin
-          skip_equal[i][d] = depth_hot[d] && (addr_bytes[d-1-i] == node_i.skip_bytes[8*i+:8]);
+          skip_equal[i][d] = depth_hot[d] && (addr_bytes[d-1-i] == node_i.skip_bytes[ByteBits*i+:ByteBits]);
         end else begin
-          skip_equal[i][d] = depth_hot[d] && (node_i.skip_bytes[8*i+:8] == 8'd0);
+          skip_equal[i][d] = depth_hot[d] && (node_i.skip_bytes[ByteBits*i+:ByteBits] == '0);
         end
       end
       skip_mismatch[i] = (i < int'(node_i.skip)) && !(|skip_equal[i]);
@@ -186,17 +190,17 @@ module cay_trie_decode
 
   // Look up the child of this byte
   assign external_hit_o = node_i.external[key_byte];
-  assign external_chunk_o = node_i.chunk[key_byte[7:ChunkSelectWidth]];
-  assign external_ahead_o = chunk_ahead[key_byte[7:ChunkSelectWidth]];
+  assign external_chunk_o = node_i.chunk[key_byte[StrideBits-1:ChunkSelectWidth]];
+  assign external_ahead_o = chunk_ahead[key_byte[StrideBits-1:ChunkSelectWidth]];
   assign external_rank_o = rank_below(
-      external_counts[key_byte[7:ChunkSelectWidth]],
-      external_chunks[key_byte[7:ChunkSelectWidth]],
+      external_counts[key_byte[StrideBits-1:ChunkSelectWidth]],
+      external_chunks[key_byte[StrideBits-1:ChunkSelectWidth]],
       key_byte[ChunkSelectWidth-1:0]
   );
 
   `CAY_ASSERT_INIT(StrideFitsChunks_A, InternalPadded >= InternalBits)
   `CAY_ASSERT_INIT(ExternalIsByte_A, ExternalBits == 256)
   `CAY_ASSERT_INIT(DepthsAreStages_A, Depths == StageCount)
-  `CAY_ASSERT_INIT(ByteCountFits_A, (1 << ByteCountWidth) > 8)
+  `CAY_ASSERT_INIT(ByteCountFits_A, (1 << ByteCountWidth) > ByteBits)
 
 endmodule

@@ -15,11 +15,12 @@ module cay_trie_rank
   localparam int unsigned PairWidth = ByteCountWidth + 1;
   localparam int unsigned QuadWidth = ByteCountWidth + 2;
   localparam int unsigned CountWidth = $clog2(ChunkBits);
+  localparam int unsigned LowCountWidth = $clog2(ByteBits);
 
   logic [ChunkBytes/2-1:0][PairWidth-1:0] pair_counts;
   logic [ChunkBytes/4-1:0][QuadWidth-1:0] quad_counts;
   logic [CountWidth-1:0] byte_total;
-  logic [2:0] low_count;
+  logic [LowCountWidth-1:0] low_count;
   logic [CountWidth-1:0] count;
 
   // Add the byte popcounts as a balanced tree
@@ -37,8 +38,8 @@ module cay_trie_rank
   // Count the bits below the ranked one in its own byte
   always_comb begin
     low_count = '0;
-    for (int unsigned i = 0; i < 7; i++) begin
-      low_count += 3'(rank_i.low_bits[i]);
+    for (int unsigned i = 0; i < ByteBits - 1; i++) begin
+      low_count += LowCountWidth'(rank_i.low_bits[i]);
     end
   end
 

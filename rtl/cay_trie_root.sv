@@ -19,8 +19,8 @@ module cay_trie_root
     output logic          [TrieRootBits-1:0] rd_data_o
 );
 
-  cay_trie_root_t [1:0] root_d;
-  cay_trie_root_t [1:0] root_q;
+  cay_trie_root_t [EpochCount-1:0] root_d;
+  cay_trie_root_t [EpochCount-1:0] root_q;
   cay_trie_root_t key_root_q;
   cay_pipe_ctl_t ctl_q;
   logic [AddrWidth-1:0] addr_q;

@@ -247,6 +247,8 @@ module cay_trie_stage
 
   `CAY_ASSERT_INIT(LastStageIsTop_A, StageCount == (1 << StageIndexWidth))
   `CAY_ASSERT_INIT(WordsFit_A, (Words >= 2) && (Words <= StageWords))
+  `CAY_ASSERT_INIT(NodeFillsWord_A, $bits(cay_trie_node_t) == TrieWordWidth)
+  `CAY_ASSERT_INIT(LeafWordFillsWord_A, $bits(cay_trie_leaf_word_t) == TrieWordWidth)
 
   `CAY_ASSERT(StageInRange_A, (stage_i >= StageIndexWidth'(1)) && (32'(stage_i) < StageCount))
   `CAY_ASSERT(StageConstant_A, $stable(stage_i) && $stable(table_i))

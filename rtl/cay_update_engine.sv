@@ -57,32 +57,32 @@ module cay_update_engine
   typedef logic [InFlightWidth-1:0] in_flight_t;
 
   // Declare registers
-  logic         [ StagingWords-1:0][31:0] staging_q;
-  cay_slot_op_e                           op_d;
-  cay_slot_op_e                           op_q;
-  logic                                   slot_req_q;
-  logic                                   granted_q;
-  logic         [    HoldWidth-1:0]       hold_count_q;
-  logic                                   epoch_q;
-  logic                                   drain_q;
-  logic                                   retire_q;
-  in_flight_t   [              1:0]       in_flight_q;
-  logic                                   read_pending_q;
-  logic                                   err_invalid_q;
-  logic                                   err_range_q;
-  logic                                   err_discarded_q;
+  logic         [ StagingWords-1:0][RegWidth-1:0] staging_q;
+  cay_slot_op_e                                   op_d;
+  cay_slot_op_e                                   op_q;
+  logic                                           slot_req_q;
+  logic                                           granted_q;
+  logic         [    HoldWidth-1:0]               hold_count_q;
+  logic                                           epoch_q;
+  logic                                           drain_q;
+  logic                                           retire_q;
+  in_flight_t   [              1:0]               in_flight_q;
+  logic                                           read_pending_q;
+  logic                                           err_invalid_q;
+  logic                                           err_range_q;
+  logic                                           err_discarded_q;
 
   // Decode the command
-  cay_cmd_reg_t                           command;
-  cay_table_e                             table_code;
-  logic         [CmdIndexWidth-1:0]       index;
-  logic                                   is_write;
-  logic                                   is_read;
-  logic                                   is_flip;
-  logic                                   table_known;
-  logic                                   table_present;
-  logic                                   command_invalid;
-  logic                                   index_bad;
+  cay_cmd_reg_t                                   command;
+  cay_table_e                                     table_code;
+  logic         [CmdIndexWidth-1:0]               index;
+  logic                                           is_write;
+  logic                                           is_read;
+  logic                                           is_flip;
+  logic                                           table_known;
+  logic                                           table_present;
+  logic                                           command_invalid;
+  logic                                           index_bad;
 
   assign command    = cay_cmd_reg_t'(cmd_i.payload);
   assign table_code = cay_table_e'(command.table_id);
