@@ -225,6 +225,24 @@ package cay_acl_pkg;
     logic [CmdIndexWidth-1:0] index;
   } cay_slot_ctl_t;
 
+  // Slot decode of one table group at its slot marker
+  typedef struct packed {
+    logic here;
+    logic write;
+    logic read;
+  } cay_slot_hit_t;
+
+  // Decode a slot marker for the tables that table_hit selects
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic cay_slot_hit_t slot_decode(input logic marker, input cay_slot_ctl_t ctl,
+                                                input logic table_hit);
+    cay_slot_hit_t hit;
+    hit.here  = marker && (ctl.op != SlotIdle) && table_hit;
+    hit.write = hit.here && (ctl.op == SlotWrite);
+    hit.read  = hit.here && (ctl.op == SlotRead);
+    return hit;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Read-back registers of the register window, zero-extended table images
   typedef logic [StagingBits-1:0] cay_rdata_t;

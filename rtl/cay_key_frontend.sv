@@ -137,15 +137,15 @@ module cay_key_frontend
   );
 
   // Decode slot at the class table read point
-  assign slot_here   = in_ctl_q.slot && (slot_q.op != SlotIdle);
-  assign class_slot  = slot_here && (slot_q.table_id == TableClass);
-  assign mask_slot   = slot_here && (slot_q.table_id == TableDefaultMask);
-  assign class_write = class_slot && (slot_q.op == SlotWrite);
-  assign mask_write  = mask_slot && (slot_q.op == SlotWrite);
-  assign table_read  = (class_slot || mask_slot) && (slot_q.op == SlotRead);
+  assign slot_here = slot_decode(in_ctl_q.slot, slot_q, 1'b1).here;
+  assign class_slot = slot_decode(in_ctl_q.slot, slot_q, slot_q.table_id == TableClass).here;
+  assign mask_slot = slot_decode(in_ctl_q.slot, slot_q, slot_q.table_id == TableDefaultMask).here;
+  assign class_write = slot_decode(in_ctl_q.slot, slot_q, slot_q.table_id == TableClass).write;
+  assign mask_write = slot_decode(in_ctl_q.slot, slot_q, slot_q.table_id == TableDefaultMask).write;
+  assign table_read = (class_slot || mask_slot) && (slot_q.op == SlotRead);
   assign class_index = slot_q.index[ClassIndexWidth-1:0];
   assign class_image = slot_data_q[ClassEntryBits-1:0];
-  assign mask_image  = slot_data_q[BankCount-1:0];
+  assign mask_image = slot_data_q[BankCount-1:0];
 
   // Store two copies of the class table
   for (genvar c = 0; c < CopyCount; c++) begin : gen_copy

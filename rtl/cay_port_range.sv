@@ -57,10 +57,15 @@ module cay_port_range
   );
 
   // Decode slot at the read point
-  assign range_slot = req_i.ctl.slot && (slot_q.op != SlotIdle)
-                      && (slot_q.table_id inside {TableSrcRange, TableDstRange});
-  assign range_write = range_slot && (slot_q.op == SlotWrite);
-  assign range_read = range_slot && (slot_q.op == SlotRead);
+  assign range_slot = slot_decode(
+      req_i.ctl.slot, slot_q, slot_q.table_id inside {TableSrcRange, TableDstRange}
+  ).here;
+  assign range_write = slot_decode(
+      req_i.ctl.slot, slot_q, slot_q.table_id inside {TableSrcRange, TableDstRange}
+  ).write;
+  assign range_read = slot_decode(
+      req_i.ctl.slot, slot_q, slot_q.table_id inside {TableSrcRange, TableDstRange}
+  ).read;
   assign slot_field = slot_q.table_id == TableDstRange;
   assign range_index = slot_q.index[RangeIndexWidth-1:0];
   assign range_image = slot_data_q[RangeBits-1:0];

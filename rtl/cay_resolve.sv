@@ -148,16 +148,18 @@ module cay_resolve
   );
 
   // Decode the slot at the action step
-  assign slot_here = rule_ctl_q.slot && (slot_q.op != SlotIdle);
+  assign slot_here = slot_decode(rule_ctl_q.slot, slot_q, 1'b1).here;
   assign slot_index = slot_q.index[RuleIndexWidth-1:0];
-  assign action_slot = slot_here && (slot_q.table_id == TableAction);
-  assign action_write = action_slot && (slot_q.op == SlotWrite);
-  assign action_read = action_slot && (slot_q.op == SlotRead);
-  assign default_write = slot_here && (slot_q.op == SlotWrite)
-                       && (slot_q.table_id == TableDefaultAction);
-  assign default_read  = slot_here && (slot_q.op == SlotRead)
-                       && (slot_q.table_id == TableDefaultAction);
-  assign counter_read = slot_here && (slot_q.op == SlotRead) && (slot_q.table_id == TableCounter);
+  assign action_slot = slot_decode(rule_ctl_q.slot, slot_q, slot_q.table_id == TableAction).here;
+  assign action_write = slot_decode(rule_ctl_q.slot, slot_q, slot_q.table_id == TableAction).write;
+  assign action_read = slot_decode(rule_ctl_q.slot, slot_q, slot_q.table_id == TableAction).read;
+  assign default_write = slot_decode(
+      rule_ctl_q.slot, slot_q, slot_q.table_id == TableDefaultAction
+  ).write;
+  assign default_read = slot_decode(
+      rule_ctl_q.slot, slot_q, slot_q.table_id == TableDefaultAction
+  ).read;
+  assign counter_read = slot_decode(rule_ctl_q.slot, slot_q, slot_q.table_id == TableCounter).read;
 
   // Read the action of a hit, or serve the slot
   assign key_hit = rule_ctl_q.valid && rule_hit_q;

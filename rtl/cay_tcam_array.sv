@@ -50,7 +50,6 @@ module cay_tcam_array
   logic            [     CountWidth-1:0]                 lookup_banks_q;
   cay_slot_ctl_t                                         slot_q;
   logic            [  ArraySlotBits-1:0]                 slot_data_q;
-  logic                                                  slot_ahead;
   logic                                                  rule_slot;
   logic                                                  slot_here;
   logic                                                  write_rule;
@@ -133,15 +132,19 @@ module cay_tcam_array
 
   // Hand a rule slot to its bank one step ahead of the compare step. The bank
   // registers it and writes at the compare step, as a key would compare.
-  assign slot_ahead = side_i.ctl.slot && (slot_q.op != SlotIdle);
-  assign rule_slot = slot_ahead && (slot_q.table_id inside {TableRule, TableRuleValid});
-  assign write_rule = (slot_q.op == SlotWrite) && (slot_q.table_id == TableRule);
-  assign write_valid_only = (slot_q.op == SlotWrite) && (slot_q.table_id == TableRuleValid);
+  // The write kind is decoded without the marker, because request_i carries it.
+  assign rule_slot = slot_decode(
+      side_i.ctl.slot, slot_q, slot_q.table_id inside {TableRule, TableRuleValid}
+  ).here;
+  assign write_rule = slot_decode(1'b1, slot_q, slot_q.table_id == TableRule).write;
+  assign write_valid_only = slot_decode(1'b1, slot_q, slot_q.table_id == TableRuleValid).write;
   assign write_any = write_rule || write_valid_only;
 
   // Read valid bits at the compare step
-  assign slot_here = operand_ctl_q.slot && (slot_q.op != SlotIdle);
-  assign read_valid = slot_here && (slot_q.op == SlotRead) && (slot_q.table_id == TableRuleValid);
+  assign slot_here = slot_decode(operand_ctl_q.slot, slot_q, 1'b1).here;
+  assign read_valid = slot_decode(
+      operand_ctl_q.slot, slot_q, slot_q.table_id == TableRuleValid
+  ).read;
 
   assign slot_index = slot_q.index[RuleIndexWidth-1:0];
   assign slot_bank = slot_index[RuleIndexWidth-1-:BankIndexWidth];

@@ -60,9 +60,9 @@ module cay_trie_result
 
   // Read only for a key with a match, or for a slot
   assign key_read  = ctl_i.valid && hit_i;
-  assign slot_here = ctl_i.slot && (slot_i.op != SlotIdle) && (slot_i.table_id == table_i);
+  assign slot_here = slot_decode(ctl_i.slot, slot_i, slot_i.table_id == table_i).here;
   assign sram_ce   = key_read || slot_here;
-  assign sram_we   = slot_here && (slot_i.op == SlotWrite);
+  assign sram_we   = slot_decode(ctl_i.slot, slot_i, slot_i.table_id == table_i).write;
   assign sram_addr = slot_here ? slot_i.index[EntryAddrWidth-1:0] : match_ptr[EntryAddrWidth-1:0];
 
   cay_sram_sp #(
@@ -88,7 +88,7 @@ module cay_trie_result
       valid_q     <= ctl_i.valid;
       epoch_q     <= ctl_i.epoch;
       read_q      <= key_read;
-      slot_read_q <= slot_here && (slot_i.op == SlotRead);
+      slot_read_q <= slot_decode(ctl_i.slot, slot_i, slot_i.table_id == table_i).read;
       fault_q     <= ctl_i.valid && fault_i;
     end
   end

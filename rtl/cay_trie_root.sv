@@ -56,9 +56,9 @@ module cay_trie_root
   end
 
   // Slots act on the roots in the cycle a key would read them
-  assign slot_here  = ctl_q.slot && (slot_i.op != SlotIdle) && (slot_i.table_id == table_i);
-  assign slot_write = slot_here && (slot_i.op == SlotWrite);
-  assign slot_read  = slot_here && (slot_i.op == SlotRead);
+  assign slot_here  = slot_decode(ctl_q.slot, slot_i, slot_i.table_id == table_i).here;
+  assign slot_write = slot_decode(ctl_q.slot, slot_i, slot_i.table_id == table_i).write;
+  assign slot_read  = slot_decode(ctl_q.slot, slot_i, slot_i.table_id == table_i).read;
 
   // Hold both roots, write the next copy, copy forward on retire
   always_comb begin

@@ -97,11 +97,17 @@ module cay_trie_stage
   // Enable the SRAM for a walk that targets this stage or for a slot
   assign key_read = state_i.flags.ctl.valid && state_i.flags.walk
                   && (state_i.data.target.stage == stage_i);
-  assign slot_here = state_i.flags.ctl.slot && (slot_i.op != SlotIdle)
-                   && (slot_i.table_id == table_i)
-                   && (slot_i.index[SlotStageLsb+:StageIndexWidth] == stage_i);
+  assign slot_here = slot_decode(
+      state_i.flags.ctl.slot,
+      slot_i,
+      (slot_i.table_id == table_i) && (slot_i.index[SlotStageLsb+:StageIndexWidth] == stage_i)
+  ).here;
   assign sram_ce = key_read || slot_here;
-  assign sram_we = slot_here && (slot_i.op == SlotWrite);
+  assign sram_we = slot_decode(
+      state_i.flags.ctl.slot,
+      slot_i,
+      (slot_i.table_id == table_i) && (slot_i.index[SlotStageLsb+:StageIndexWidth] == stage_i)
+  ).write;
 
   always_comb begin
     if (slot_here) begin
@@ -135,12 +141,16 @@ module cay_trie_stage
       hit_q       <= 1'b0;
       fault_q     <= 1'b0;
     end else begin
-      ctl_q       <= state_i.flags.ctl;
-      walk_q      <= state_i.flags.ctl.valid && state_i.flags.walk;
-      read_q      <= key_read;
-      slot_read_q <= slot_here && (slot_i.op == SlotRead);
-      hit_q       <= state_i.flags.ctl.valid && state_i.flags.hit;
-      fault_q     <= state_i.flags.ctl.valid && state_i.flags.fault;
+      ctl_q <= state_i.flags.ctl;
+      walk_q <= state_i.flags.ctl.valid && state_i.flags.walk;
+      read_q <= key_read;
+      slot_read_q <= slot_decode(
+          state_i.flags.ctl.slot,
+          slot_i,
+          (slot_i.table_id == table_i) && (slot_i.index[SlotStageLsb+:StageIndexWidth] == stage_i)
+      ).read;
+      hit_q <= state_i.flags.ctl.valid && state_i.flags.hit;
+      fault_q <= state_i.flags.ctl.valid && state_i.flags.fault;
     end
   end
 
