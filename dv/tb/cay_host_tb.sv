@@ -366,21 +366,27 @@ module cay_host_tb;
     cay_rule_set rules = new();
     cay_axi_write_t q[$];
     string reason;
+    real tc;
     real t0;
     real t1;
 
     host.scheme = scheme;
     rules.extra_prefixes[1] = set;
     if (zero) rules.extra_prefixes[1].push_back(make_prefix('0, 0));
+
+    // Time the staging less one clock read. Each read starts a shell, which on
+    // a loaded machine takes as long as staging a small set.
+    tc = wall_seconds();
     t0 = wall_seconds();
     ok = host.stage(rules, reason);
     t1 = wall_seconds();
     check(ok, $sformatf("%s rejected: %s", what, reason));
     if (!ok) return;
     $display(
-        "   %s: %0d prefixes, labels up to %0d bits, %0d node words, %0d leaf words, %0d leaf records, staged in %0.2f s",
-        what, set.size(), host.next_encoder[1].max_len, host.next_image[1].node_words,
-        host.next_image[1].leaf_words, host.next_image[1].leaf_records, t1 - t0);
+        "   %s: %0d prefixes, labels up to %0d bits, %0d node words, %0d leaf words, %0d leaf records, staged in %0.3f s",
+        what, rules.extra_prefixes[1].size(), host.next_encoder[1].max_len,
+        host.next_image[1].node_words, host.next_image[1].leaf_words,
+        host.next_image[1].leaf_records, (t1 - t0) - (t0 - tc) > 0.0 ? (t1 - t0) - (t0 - tc) : 0.0);
     if (print_stages) $display("   %s: words per stage 1-15:%s", what, host.stage_usage(1, 1));
 
     host.emit_before_flip(q);
