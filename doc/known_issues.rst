@@ -31,9 +31,11 @@ Targets and checks
        macros in facing columns. The margin must be checked again on a routed
        full-size stage.
    * - Layout (``make pnr``)
-     - Passed by all nine units on the current RTL, the rule bank (8 of 128
+     - Passed by all nine units, the rule bank (8 of 128
        entries), the trie stage (64 words) and the trie result table (2,048
-       of 16,384 entries) at reduced sizes. The trie result table, the trie
+       of 16,384 entries) at reduced sizes. The rule bank was laid out
+       again on release 1.1. The other eight units were laid out on release
+       1.0 (see Layouts of release 1.0 below). The trie result table, the trie
        root and the resolve passed at their second attempts, the result
        table and the resolve with hold repaired at a 50 ps margin. The whole
        block is not laid out (see Logic in no layout run). Figures are in
@@ -58,7 +60,9 @@ Targets and checks
    * - Gate-level checks (``make gate-test``, ``make gate-reset``)
      - Passed on the ``small`` build only (one bank of 16 rules, 64 trie
        words per stage, 256 results, no source trie, ranges or counters).
-       ``make gate-reset`` and ``make gate-test`` passed on the current RTL.
+       ``make gate-reset`` and ``make gate-test`` passed on the RTL of
+       release 1.0. Release 1.1 changes the clock gating of the rule entry,
+       and neither check was run on it.
        No netlist with the source trie, the ranges, the counters or the full
        sizes has been simulated. ``make gate-test`` runs one test,
        ``small_classify``, on a netlist in which every cell is replaced by
@@ -150,7 +154,7 @@ Targets and checks
        ``PortRangeEn`` or ``CountersEn`` alone have their own targets
        (``make lint-no_counters elab-no_counters`` and the like), outside
        CI because each costs two to three minutes of CPU time. Each passed
-       once on the current RTL. No test runs them.
+       once on the RTL of release 1.1. No test runs them.
    * - Smallest build and the full suite
      - The smallest build runs 42 of the 45 default top-level tests. Only one
        of the four capacity shapes (``acl_capacity_min``, one host per /64)
@@ -161,33 +165,30 @@ Targets and checks
        ``acl_slot_adjacent`` rewrites actions, result entries and rules under
        keys, but no top-level test rewrites a trie word or a root that keys
        are reading.
-   * - Rule value and care flops on the retire copy
-     - Missed in part. The requirements clock the stored value and mask flops
-       only on writes. An entry has one clock gate, opened for its own writes
-       and for the retire copy after a FLIP, so the 160 value and care flops
-       of every entry are also clocked once per FLIP although they do not
-       change. Because the gate opens for the label and valid halves too,
-       those flops keep an enable, which ASAP7 maps to a hold mux (160 per
-       entry by a Yosys count of one entry, not measured in ``make synth``).
-       The fix is a second gate per entry for the value and care flops,
-       opened only by a select with the fields written. It changes the rule
-       bank, whose layout has passed, so it waits for a new layout of the
-       bank.
-   * - Named widths in the RTL
-     - A review of the RTL found widths and fields written as numbers where
-       the house rules ask for names: the AXI ports of the top and the
-       register window (address, data, strobe, protection and response
-       widths), the register fields that the window picks out by bit
-       position (command opcode, page and word of an address, the padding of
-       the ENGINE and BUILD words), the two-epoch pairs of the rule entry,
-       bank, array and resolve, several fields of the command and trie word
-       types in the package (the 447-bit leaf word filler among them), the
-       byte slices of the trie decode, and the macro depths and widths of
-       the SRAM array wrapper. No static check compares the width of the
-       trie word types with ``TrieWordWidth``. The widths are correct today.
-       The change touches units whose layouts have passed, so it waits for
-       the next layouts. The assertion labels of the wrappers and the FIFO
-       lack the ``_A`` and ``_C`` suffixes that the other modules use.
+   * - Layouts of release 1.0
+     - ``cay_key_frontend``, ``cay_port_range``, ``cay_resolve``,
+       ``cay_trie_root``, ``cay_trie_stage`` and ``cay_trie_result`` are
+       laid out on their release 1.0 netlists only. Their 1.1 RTL is
+       logically equivalent to 1.0 by a Yosys equivalence check, but ``make
+       synth-unit`` maps the shared slot decode to 79 to 187 cells more or
+       fewer and moves their worst slacks by up to 91 ps (verification
+       guide, section Layout). Each needs a new layout before its 1.1
+       netlist is signed off. The names alone, without the shared decode,
+       gave the 1.0 netlist statistics and slacks for the range encoder and
+       the trie result table. ``cay_update_engine`` and ``cay_reg_window``
+       synthesize to the same netlist statistics and slacks as their
+       layouts.
+   * - Assertion labels of the wrappers and the FIFO
+     - The assertions and cover points of the SRAM, clock gate, delay line
+       and FIFO wrappers lack the ``_A`` and ``_C`` suffixes that the other
+       modules use. The coverage report and the test plan name the cover
+       points of the FIFO as they are, so they were left unchanged.
+   * - Full-size synthesis of release 1.1
+     - Not run. Release 1.1 adds a clock gate for the value and care flops
+       of each rule entry (2,048 more at full size). ``make synth`` was last
+       run on release 1.0, so its cell, clock gate and slack figures are
+       those of 1.0. The rule bank, whose entry select drives the new
+       gates, was laid out again (verification guide, section Layout).
    * - Clock gate cell
      - The clock gate wrapper holds a behavioural latch and AND, which
        synthesis maps to separate latch and AND cells, not to an integrated

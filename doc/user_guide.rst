@@ -49,8 +49,9 @@ Units
      - 8 inclusive ranges per port field and epoch, two 8-bit vectors
    * - Ternary match array
      - ``cay_tcam_array``, ``cay_tcam_bank``
-     - 16 banks of 128 rules, one clock gate per rule, per-bank operand
-       registers loaded only for enabled banks
+     - 16 banks of 128 rules, two clock gates per rule (value and care
+       fields, label halves and valid bits), per-bank operand registers
+       loaded only for enabled banks
    * - Priority resolve and action
      - ``cay_resolve``
      - In-bank and cross-bank priority encoders, 2,048 x 64 action SRAM,

@@ -149,7 +149,8 @@ gate-level netlist of that build must pass.
        both epochs and retire, actions and default actions, counters with
        interleaved flows and READ-clear at every offset, 44-cycle timing,
        counter clearing after reset, bank operands loaded only for banks in
-       the key's mask and held otherwise
+       the key's mask and held otherwise, and no clock edge on any entry's
+       value and care flops without a field write to that entry
    * - ``match_unit_counter_carry``
      - ``match_unit`` with one counter set through the memory to just below
        a carry into its high half (and below the 64-bit wrap), then hit back
@@ -612,11 +613,13 @@ missing.
        ``acl_spec_reset_values``
      - Met
    * - 16 banks of 128 entries, value and mask flops clocked only on writes
-     - ``make synth`` (*Results* of *Timing*), ``match_unit``
-     - Missed in part. Each entry has its own clock gate (2,088 gates at
-       full size), but the retire copy after a FLIP also clocks the value
-       and care flops (Known issues, Rule value and care flops on the retire
-       copy). No test observes the gating
+     - ``make test``, ``match_unit``, ``match_unit_min`` and
+       ``match_unit_counter_carry`` count every clock edge of the value and
+       care flops of all 2,048 entries against the field writes sent to each
+     - Met. Each entry gates its value and care flops with a clock gate of
+       their own, opened only by a write of the rule's fields, and no edge
+       without a field write was seen (135 edges in ``match_unit``). A copy
+       with the release 1.0 gating failed (Deliberate test bugs)
    * - Operands isolated in the banks that the class mask leaves off
      - ``make test``, ``match_unit`` and ``match_unit_min`` check after every
        clock edge that a bank's operand registers load only for a key whose
@@ -654,7 +657,7 @@ missing.
        and the matching ``elab-`` targets, outside ``make lint`` and ``make
        elab``
      - Partly met. Each single-option build passed lint and elaboration
-       once on the current RTL. None is simulated (Known issues, Builds with
+       once on the RTL of release 1.1. None is simulated (Known issues, Builds with
        one option left out)
    * - The smallest build runs the full suite
      - ``make test``, the ``_min`` tests
@@ -779,7 +782,9 @@ missing.
    * - 30 mutants, half on control lines, in one table, at most two waived
      - ``make mutants``
      - Met, 28 killed and 2 proved equivalent by eqy (M04, M21), none
-       waived, 15 on control lines
+       waived, 15 on control lines, on release 1.0. Of the four rows that
+       release 1.1 replaced, three were killed and M32 was proved
+       equivalent by eqy (Mutants)
    * - CI within half an hour
      - ``.ci/run``
      - Met on six cores, 1,750 s. Not measured on two cores (Known issues,
@@ -881,12 +886,15 @@ RTL.
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
-These faults were planted on purpose, to show that ``acl_small_classify`` can
-fail. Each was applied by a script to a copy of the tree outside the
-repository, and the test was run on the copy with ``python3
-dv/run_tests.py --no-coverage --opt 0 acl_small_classify``. None of them is a
-switch in the testbench or the design. The copies were made from the RTL
+These faults were planted on purpose, to show that a test can fail. Each was
+applied to a copy of the tree outside the repository, and the test named in
+the table was run on the copy. None of them is a switch in the testbench or
+the design. The first two were run with ``python3 dv/run_tests.py
+--no-coverage --opt 0 acl_small_classify`` on copies made from the RTL
 before the registered AXI channels, where the test checked 3,181 results.
+The third was run with ``python3 dv/run_tests.py --no-coverage match_unit``
+on a copy of a tree with the rule entry and the match testbench of release
+1.1.
 
 .. list-table::
    :header-rows: 1
@@ -907,6 +915,15 @@ before the registered AXI channels, where the test checked 3,181 results.
      - Failed with 1,274 mismatches in 3,181 results, all after the FLIP
        that carried the writes (rule 0 seen with the catch-all's action), and
        RULE_VALID of the written index read back as valid
+   * - Value and care flops on the release 1.0 clock gating
+     - The clock gate of the value and care flops in ``cay_tcam_entry`` is
+       opened by any select of the entry and by the retire copy, as the one
+       entry gate of release 1.0 was
+     - ``match_unit``, ``match_unit_min`` and ``match_unit_counter_carry``
+       failed. In ``match_unit`` eight RULE_VALID writes each clocked their
+       entry's value and care flops (the first at cycle 2,356), and the
+       first retire copy (cycle 3,313) clocked those of all 2,048 entries,
+       where the test stopped at its error limit
 
 Preloaded tables
 ----------------
@@ -1158,6 +1175,16 @@ survived ``acl_reg_access`` at first. That test now reads a table back and
 follows read-back valid, and kills it. M12 left the table when the window's
 channels were registered, because its line was gone, and M31 was drawn in its
 place. M31 is caught by ``formal_sim``.
+
+Release 1.1 moved the slot decode of the units into ``slot_decode``, and the
+lines of M06, M09, M10 and M25 were gone, so those rows left the table. M32
+to M35 were drawn in their place from the control lines of the same units
+with the draw script's candidates and seed. M33, M34 and M35 were killed by
+their tests. The operator list turned M32's ``credit_q - 1'b1`` into
+``credit_q - 2'b1``, which is the same value, and ``dv/mutants/eqy/M32.eqy``
+proves it equivalent. The other rows kept their text and follow their moved
+lines. Only the four new rows were run on release 1.1 (``make mutants
+MUTANT_ARGS="--ids M32 M33 M34 M35"``).
 
 Continuous integration
 ----------------------
@@ -1758,8 +1785,10 @@ synthesis buffers them, so none of them reaches 64 loads.
 Results
 ~~~~~~~
 
-The figures below come from ``make synth`` on the default build with the slot
-registers in the units and the registered AXI channels of the register window.
+The figures below come from ``make synth`` on the default build of release
+1.0, with the slot registers in the units and the registered AXI channels of
+the register window. It was not run on release 1.1, which adds a clock gate
+to each rule entry.
 The whole target took 38 minutes on a machine shared with a layout run and the
 tests, and the top-level OpenSTA run about 3.4 GB.
 
@@ -2074,14 +2103,15 @@ reports before being run again.
 The table gives the last run of each unit. Slacks are in ps (setup and hold
 at WC / BC), from the routed design where a run finished and otherwise after
 clock tree synthesis from ``cay_cts_corners.rpt``. Cells are counted after
-detailed placement. Run times are wall times on a shared machine. Every
-unit was run on the current RTL with 6 or 8 threads (``PNR_CORES``), most of
-them beside the tests and full-size synthesis. The resolve's routing had the
+detailed placement. Run times are wall times on a shared machine. The rule
+bank was run on release 1.1 and the other units on release 1.0, each with 6
+or 8 threads (``PNR_CORES``), most of them beside the tests and synthesis. The resolve's routing had the
 machine but for small unit test builds in scheduler groups at nice 19.
 ``syn/check_pnr.py`` was run again on the build folders of the seven units
-still on disk and printed PASS for each. The folders of the rule bank and
-the trie stage were removed after their runs, so their figures are those
-the check printed when they ran.
+still on disk and printed PASS for each. The folders of the release 1.0
+rule bank and the trie stage were removed after their runs, so the trie
+stage's figures are those the check printed when it ran. The check printed
+PASS for the release 1.1 rule bank.
 
 Linux gives each login session its own scheduler group (autogroup) and shares
 the cores between groups before ``nice`` counts. A layout started from one
@@ -2171,13 +2201,14 @@ of it before that setting.
      - 88 min with 8 threads, 10.3 GB
    * - ``cay_tcam_bank``
      - 8 entries, 74 x 74 um (48 %)
-     - 15,730
-     - 568.2 / 598.9 (routed)
-     - 40.5 / 41.2 (routed)
+     - 15,877
+     - 530.7 / 587.9 (routed)
+     - 39.1 / 39.7 (routed)
      - 0
-     - 0 violations after seven passes (5,783 after the first), 15,125
-       nets routed, passed
-     - 133 min with 8 threads, 7.3 GB
+     - 0 violations after seven passes (6,871 after the first), 15,346
+       nets routed, passed on release 1.1 (``make pnr-cay_tcam_bank
+       PNR_CORES=8 PNR_DIR=build/pnr``)
+     - 88.5 min with 8 threads (detailed routing 65 min), 7.1 GB
    * - ``cay_resolve``
      - full, 200 x 192 um (47 % with the macros)
      - 53,449 and 18 macros
@@ -2195,6 +2226,87 @@ of it before that setting.
        66 min), 17.6 GB, after 49 min of synthesis and placement beside a CI
        run
 
+Release 1.1 changed the rule entry's clock gating, so the rule bank was laid
+out again. The other eight units were laid out on release 1.0, and their
+RTL changed in release 1.1 by names and by the shared slot decode only. Each
+was synthesized with ``make synth-unit UNIT=<unit> NPROC=2`` on a worktree of
+release 1.0 and on release 1.1, and the two were compared by cells, flops,
+clock gates, area and worst slack per path group. Where the two differ, the
+RTL of both releases was also checked for equivalence in Yosys
+(``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct``, ``equiv_status
+-assert``) with flops matched by name and the slot register and memory
+macros as boxes. That check compares every flop's next state and every
+output, but not clock nets, which neither change touches. The rule bank was
+compared with the tree of its new layout, at the layout's 8 entries.
+
+.. list-table:: Release 1.1 against the netlists of the laid-out units
+   :header-rows: 1
+
+   * - Unit
+     - Cells, 1.0 / 1.1
+     - Worst slack in ps, 1.0 / 1.1 (reg2reg, in2reg, reg2out)
+     - Result
+   * - ``cay_update_engine``
+     - 5,963 / 5,963
+     - 1,752.7, 1,398.4, 1,436.8 / the same
+     - Same netlist statistics and slacks, so the layout stands
+   * - ``cay_reg_window``
+     - 20,324 / 20,324
+     - 1,458.9, 1,260.7, 1,476.0 / the same
+     - Same netlist statistics and slacks, so the layout stands
+   * - ``cay_tcam_bank`` (8 entries)
+     - 15,032 / 15,032
+     - 720.9, 545.7, 1,494.5 / the same
+     - Same as the tree of the new layout
+   * - ``cay_key_frontend``
+     - 23,366 / 23,462
+     - 1,524.3, 636.2, 1,561.4 / 1,535.5, 636.2, 1,566.5
+     - Mapped differently, logic equivalent (4,287 points proven). The
+       layout is that of 1.0
+   * - ``cay_port_range``
+     - 10,323 / 10,402
+     - 1,633.1, 636.2, 1,586.7 / 1,623.3, 636.2, 1,586.7
+     - Mapped differently, logic equivalent (1,803 points proven). The
+       layout is that of 1.0
+   * - ``cay_trie_result``
+     - 1,239 / 1,319
+     - 1,695.4, 572.8, 1,423.1 / 1,700.9, 481.5, 1,423.1
+     - Mapped differently, logic equivalent (1,433 points proven). The
+       layout is that of 1.0
+   * - ``cay_trie_root``
+     - 37,566 / 37,484
+     - 1,223.8, 1,403.8, 1,359.2 / 1,172.3, 1,399.7, 1,359.1
+     - Mapped differently, logic equivalent (11,949 points proven). The
+       layout is that of 1.0
+   * - ``cay_trie_stage`` (1,024 words)
+     - 20,122 / 19,935
+     - 965.0, 362.8, 1,374.4 / 949.9, 423.6, 1,375.0
+     - Mapped differently, logic equivalent (20,705 points proven). The
+       layout (64 words) is that of 1.0
+   * - ``cay_resolve``
+     - 42,870 / 43,035
+     - 894.2, 636.2, 1,326.7 / 839.0, 636.2, 1,326.7
+     - Mapped differently, logic equivalent (51,118 points proven). The
+       layout is that of 1.0
+
+The shared slot decode is the same logic as the decode it replaced in each
+unit, and the names do not change logic, but synthesis maps a changed source
+text differently even when its logic is unchanged. The register window, for
+one, came out with 36 fewer cells until an address helper function and its
+extra net were removed again. Synthesized with the names of release 1.1 and
+the slot decode of release 1.0, the range encoder and the trie result table
+gave the netlist statistics and slacks of release 1.0, so the names alone
+keep those netlists and the shared decode moves them. The units marked as
+mapped differently need a new layout before their 1.1 netlists are signed
+off.
+
+The logic that release 1.1 changed outside the laid-out units was checked
+with eqy at full size, each unit's children being boxes: the top level
+(``cay_acl``, 272 partitions) and the rule array (``cay_tcam_array``, 2,537
+partitions) passed. ``cay_label_trie`` itself is unchanged, and Yosys gives
+it the same cells on both releases with its children as boxes. Its eqy run
+was stopped after 4,015 of its 15,738 partitions, all proven.
+
 Recovery and removal were reported and met at both corners for every unit
 above that finished. No path failed after placement, so no RTL change was needed for
 layout. The tightest setup path of the current runs is the trie stage's access
@@ -2203,8 +2315,8 @@ cycle into the macro address pins (+313.2 ps at WC after routing).
 Detailed routing memory follows die area more than cells. The router's region
 query holds the M1 and V1 shapes of the row power rails and their vias, which
 grow with the die. The rule bank on a 100 um die (24 %) held 1.0 million V1
-shapes for 14,438 cells. On its 74 um die it held 0.56 million for 15,730
-cells, peaked at 7.3 GB and finished. The 64-word trie stage on its 144 um
+shapes for 14,438 cells. On its 74 um die it held 0.56 million for 15,877
+cells in release 1.1, peaked at 7.1 GB and finished. The 64-word trie stage on its 144 um
 die held 1.05 million V1 shapes and peaked at 10.3 GB, about what the
 256-word stage on its 230 x 206 um die had reached at 20 % of its first pass.
 The trie root on its 140 um die held 2.0 million V1 shapes for 42,226 cells
@@ -2257,7 +2369,7 @@ their logic function, which the Liberty files give directly. The X behaviour
 of the vendor models is checked by ``make gate-reset``. ``GATE_TB_LIST`` names
 another testbench file list when needed.
 
-The figures below are from the current RTL. Synthesis and the reset check ran
+The figures below are from the RTL of release 1.0. Synthesis and the reset check ran
 with two cores on a shared machine at a load average of 8 to 20. The
 functional netlist and the test ran at ``nice`` 5 beside a layout run with six
 threads, so wall times exceed CPU times by far.
@@ -2298,8 +2410,8 @@ threads, so wall times exceed CPU times by far.
        ``key_ready_o`` high 2 cycles after the release
      - ``make gate-reset``
 
-Deliberate test bugs
-~~~~~~~~~~~~~~~~~~~~
+Deliberate test bugs in the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These faults were planted on purpose in a copy of the functional netlist
 outside the repository, to show what ``make gate-test`` catches. Each copy was

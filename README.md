@@ -32,8 +32,10 @@ make-before-break updates through two epochs. The label encoding follows
 - Source and destination label tries: tree bitmap with 8-bit strides, leaf
   records and skip bytes over 15 stages of 1,024 x 1,024-bit SRAM, with a
   16,384-entry result table holding a label per epoch.
-- 16 banks of 128 ternary rules, one clock gate per rule, per-bank operand
-  registers loaded only for the banks that a 16-entry class table enables.
+- 16 banks of 128 ternary rules, per-bank operand registers loaded only for
+  the banks that a 16-entry class table enables. Each rule has two clock
+  gates. The value and care flops are clocked only by a write of the rule's
+  fields, and the label halves and valid bits also by the retire copy.
 - Label bits qualified by the key's label lengths, so a short label never
   matches a longer one on its zero padding.
 - 8 programmable port ranges per field and epoch.
@@ -122,7 +124,7 @@ Figures from `make test` are printed by the named test in its log under
 | Tests | all pass | 102 passed, 0 failed (1,308 s on 6 cores in `.ci/run`) | `make test` |
 | Formal proofs | all pass | 6 of 6 unbounded proofs pass (512 s at `nice` 10 in `.ci/run`) | `make formal` |
 | Coverage of the top-level and wrappers tests | 90 % of lines and branches, every cover point | 100.0 % lines, 99.3 % branches, every cover point hit | `make coverage` after `make test` |
-| Mutants | every one killed, at most two waived | 28 killed, 2 proved equivalent by eqy (M04, M21), none waived | `make mutants` |
+| Mutants | every one killed, at most two waived | 28 killed, 2 proved equivalent by eqy (M04, M21), none waived, on release 1.0 (four rows replaced in 1.1, see Release 1.1) | `make mutants` |
 | AXI writes and reads per cycle, BREADY and RREADY high | one of each per cycle | 1.000 writes and 1.000 reads per cycle (64 of each in 64 cycles), each answered 2 cycles after acceptance | `make test`, `acl_axi_throughput` |
 | Synthesis, full size | 450 MHz at the slow corner | +482 ps worst slack before placement, met | `make synth` |
 | CI run time, 6 cores | about half an hour | 1,750 s, every step passed, with the machine to itself | `.ci/run` on a clean clone with an empty HOME |
@@ -143,7 +145,9 @@ changes while the set still fits:
 Full-size synthesis (`make synth`, ORFS Yosys and OpenSTA for ASAP7 at the
 slow corner, before placement, ideal clock, 2,222 ps). Each group of tables
 holds its own clock-gated slot register, loaded by the update engine, so that
-no net of the top level other than the reset has more than 64 loads:
+no net of the top level other than the reset has more than 64 loads. These
+figures are from the RTL of release 1.0. Release 1.1 adds one clock gate to
+each of the 2,048 rule entries, and `make synth` has not been run on it:
 
 | Figure | Value |
 |--------|-------|
@@ -175,13 +179,15 @@ sized for its cells at about 40 % to 50 % utilization unless its pins need
 more edge (layout section of `doc/verification.rst`). The logic that the rule
 array and the label tries hold around their child units (slot register
 copies, key assembly, rule valid read select, read-back merge) and the top
-level are in no layout run and are timed only by `make synth`. On the current
-RTL all nine units pass. Those runs had 6 or 8 threads, most of them beside
-tests and synthesis:
+level are in no layout run and are timed only by `make synth`. All nine
+units passed. The rule bank was laid out on release 1.1 and the other eight
+on release 1.0 (Release 1.1 below says which of them 1.1 maps to the same
+netlist). Those runs had 6 or 8 threads, most of them beside tests and
+synthesis:
 
 | Unit | Size | Result | Measured by |
 |------|------|--------|-------------|
-| `cay_tcam_bank` | 8 of 128 entries, 553 pins, 74 um square die, 15,730 cells, 2,461 um2 at 48 % | passed: 15,125 nets routed, none unrouted, no overflow, 0 DRC; setup +568.2 ps (WC), +598.9 ps (BC); hold +40.5 ps (WC), +41.2 ps (BC); recovery +1,626.5 ps and removal +38.5 ps (WC); 133 minutes with 8 threads on a machine shared with tests, synthesis and a second layout, 7.3 GB | `make pnr-cay_tcam_bank PNR_CORES=8` |
+| `cay_tcam_bank` | 8 of 128 entries, 553 pins, 74 um square die, 15,877 cells, 2,496 um2 at 48 % | passed on release 1.1: 15,346 nets routed, none unrouted, no overflow, 0 DRC after seven passes (6,871 after the first); setup +530.7 ps (WC), +587.9 ps (BC); hold +39.1 ps (WC), +39.7 ps (BC); recovery +1,631.0 ps and removal +36.3 ps (WC); 88.5 minutes with 8 threads (detailed routing 65 minutes) on a machine shared with tests, synthesis and other sessions, 7.1 GB | `make pnr-cay_tcam_bank PNR_CORES=8 PNR_DIR=build/pnr` |
 | `cay_trie_stage` | 64 words, 2,601 pins, 4 macros, 144 um square die, 17,201 cells, 7,871 um2 at 39 % | passed: 16,371 nets routed, none unrouted, no overflow, 0 DRC; setup +313.2 ps (WC), +1,135.3 ps (BC); hold +34.8 ps (WC), +23.8 ps (BC); recovery +1,597.9 ps and removal +69.2 ps (WC); 88 minutes with 8 threads on a shared machine, 10.3 GB | `make pnr-cay_trie_stage PNR_CORES=8` |
 | `cay_reg_window` | full size with the registered AXI channels, 1,213 pins, 22,610 cells, 3,033 um2 at 48 % | passed: 22,504 nets routed, none unrouted, no overflow, 0 DRC; setup +983.4 ps (WC), +1,438.2 ps (BC); hold +52.2 ps (WC), +34.3 ps (BC); recovery +1,186.4 ps and removal +33.3 ps (WC); 72 minutes, 8.3 GB | `make pnr-cay_reg_window PNR_CORES=8` |
 | `cay_port_range` | full size, 147 pins, 11,596 cells, 1,350 um2 at 48 % | passed: 11,033 nets routed, none unrouted, no overflow, 0 DRC; setup +611.2 ps (WC), +635.8 ps (BC); hold +39.2 ps (WC), +30.3 ps (BC); recovery +1,194.7 ps and removal +47.5 ps (WC); 34 minutes, 5.2 GB | `make pnr-cay_port_range PNR_CORES=8` |
@@ -197,31 +203,59 @@ is in the gate-level section of `doc/verification.rst`:
 
 | Check | Result | Measured by |
 |-------|--------|-------------|
-| Synthesis, current RTL | 348,551 cells, of which 35,395 flops, 23 clock gate latches, 60 `fakeram7_64x256` and 4 `fakeram7_2048x39` macros, 13 minutes on a shared machine | `make gate-reset` |
-| Reset from X in Icarus with the ASAP7 cell models, current RTL | passed: every control output known in reset and in the 400 cycles after it, `key_ready_o` rising 2 cycles after reset | `make gate-reset` |
-| `small_classify` under Verilator, each cell replaced by its Liberty function, current RTL | passed: 3,008 results with 1,792 hits and no mismatch, 7 of them checked at exactly 44 cycles, in 165 s after a build of 2 hours 6 minutes beside a layout run | `make gate-test` |
+| Synthesis, release 1.0 RTL | 348,551 cells, of which 35,395 flops, 23 clock gate latches, 60 `fakeram7_64x256` and 4 `fakeram7_2048x39` macros, 13 minutes on a shared machine | `make gate-reset` |
+| Reset from X in Icarus with the ASAP7 cell models, release 1.0 RTL | passed: every control output known in reset and in the 400 cycles after it, `key_ready_o` rising 2 cycles after reset | `make gate-reset` |
+| `small_classify` under Verilator, each cell replaced by its Liberty function, release 1.0 RTL | passed: 3,008 results with 1,792 hits and no mismatch, 7 of them checked at exactly 44 cycles, in 165 s after a build of 2 hours 6 minutes beside a layout run | `make gate-test` |
 
-## Release 1.0
+## Release 1.1
 
-This is release 1.0. Each check of the release, with the make target that
-measured it:
+This is release 1.1, a revision of release 1.0 with the same ports,
+registers, slot timing and 44-cycle latency. The VERSION register still
+reads 0x00010000, so that the register window keeps the netlist of its
+layout. The revision makes these changes:
+
+- The value and care flops of each rule entry have a clock gate of their
+  own, opened only by a write of the rule's fields, so the retire copy after
+  a FLIP no longer clocks them. The label halves and valid bits stay on the
+  entry's gate, which the retire copy opens.
+- The widths of the AXI ports, the register fields, the epoch pairs, the
+  package fields, the trie decode and the SRAM macro geometry are named
+  constants of `rtl/cay_acl_pkg.sv` or local parameters. The fillers of both
+  trie word types follow from `TrieWordWidth`, and the trie stage checks
+  both widths.
+- The seven units that decode the update slot call one package function,
+  `slot_decode`.
+- `HaltFollowsStatus_A` tests the same `CommandErrorMask` as the flush.
+- The host model times its staging less the cost of one clock read, and
+  counts the root prefix among the staged ones.
+
+Each check of the revision, with the command that measured it:
 
 | Check | Figure | Measured by |
 |-------|--------|-------------|
-| Every unit of `syn/units.mk` laid out, every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 2,222 ps, recovery and removal met | 9 of 9 units pass (table above); `syn/check_pnr.py` re-run on the seven build folders still on disk printed PASS for each, and the folders of the rule bank and the trie stage were removed after their runs, so their figures are those of their run reports | `make pnr` |
-| Full-size synthesis timed at the slow corner, no negative slack | +482 ps worst (register to register), +611 ps input to register | `make synth` |
-| Gate-level netlist passes one top-level test | `small_classify` passed on the netlist of the current RTL: 3,008 results, no mismatch | `make gate-test` |
-| Netlist started from X in Icarus leaves reset with every control output known | passed on the current RTL | `make gate-reset` |
+| Value and care flops clocked only on field writes | 135 clock edges in `match_unit`, each for a field write to its entry, none on a RULE_VALID write or a retire copy; a copy of the tree with the 1.0 gating failed all three match tests | `make test` (`match_unit`, `match_unit_min`, `match_unit_counter_carry`) |
+| Rule bank layout | passed, 15,346 nets routed, 0 DRC; setup +530.7 ps (WC) and +587.9 ps (BC), hold +39.1 ps (WC) and +39.7 ps (BC), recovery +1,631.0 ps and removal +36.3 ps (WC); 88.5 minutes, 7.1 GB (table above) | `make pnr-cay_tcam_bank PNR_CORES=8`, then `python3 syn/check_pnr.py build/pnr/cay_tcam_bank` |
+| Laid-out units with the same netlist as their layout | `cay_update_engine` and `cay_reg_window` against release 1.0, and the rule bank against the tree of its new layout: equal cells, flops, clock gates, area and worst slack per path group | `make synth-unit UNIT=<unit> NPROC=2` on both trees |
+| Laid-out units mapped differently | `cay_key_frontend`, `cay_port_range`, `cay_resolve`, `cay_trie_root`, `cay_trie_stage` and `cay_trie_result`: logic equivalent to 1.0, but synthesis maps the shared slot decode to a different netlist, so their 1.0 layouts no longer match | `make synth-unit UNIT=<unit> NPROC=2` on both trees, and a Yosys equivalence check run by hand (layout section of `doc/verification.rst`) |
+| Top level and rule array | equivalent to 1.0 at full size, children as boxes | eqy, run by hand (no make target) |
+| Tests | 49 of the 102 tests run, all passed: the 14 unit tests and 35 top-level tests (17 default, their 17 smallest-build variants and `acl_small_classify`) | `make test` tests, run by name with `python3 dv/run_tests.py --jobs 3` |
+| Lint and elaboration | passed, 4,136 latches, all in `cay_clock_gate` | `make -j2 lint`, `make -j2 elab` |
+| Formal proofs | 6 of 6 unbounded proofs pass (964 s beside other work) | `make formal` with `FORMAL_JOBS=2` |
 | Known issues hold no data corruption, hang or missing feature | none listed; the deviations and missed targets that remain are listed in `doc/known_issues.rst` | `doc/known_issues.rst` |
+| Mutants | M06, M09, M10 and M25 left the table because the slot decode removed their lines, and M32 to M35 were drawn in their place from the control lines of the same units. M33, M34 and M35 were killed and M32 (`- 2'b1` for `- 1'b1`, the same value) was proved equivalent by eqy. The other 26 rows follow their moved lines and were not run again | `make mutants MUTANT_ARGS="--ids M32 M33 M34 M35"` |
+
+The revision was not run through `make synth`, `make gate-reset`, `make
+gate-test`, `make coverage`, the whole `make test` or `.ci/run`. The figures
+of those targets above are those of release 1.0.
 
 The release carries deviations and misses, each with its reason in
-`doc/known_issues.rst`. Among them: the trie root is held in flops rather than SRAM, the
-retire copy after a FLIP also clocks the value and care flops of every rule
-entry, the builds that leave out one option alone are linted and elaborated
+`doc/known_issues.rst`. Among them: the trie root is held in flops rather
+than SRAM, the layouts of the units that 1.1 maps differently are those of
+1.0, the builds that leave out one option alone are linted and elaborated
 but not simulated, the smallest build runs 42 of the 45 default top-level
-tests, the gate-level checks run on the `small` build only, the
-logic around the array's banks and the tries' stages and the top level are
-in no layout run, and CI on two cores misses its half-hour aim.
+tests, the gate-level checks run on the `small` build of release 1.0 only,
+the logic around the array's banks and the tries' stages and the top level
+are in no layout run, and CI on two cores misses its half-hour aim.
 
 Open points, failed targets and checks that were not run are listed in
 `doc/known_issues.rst`.
