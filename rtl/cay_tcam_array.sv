@@ -39,39 +39,38 @@ module cay_tcam_array
 
   localparam int unsigned CountWidth = BankIndexWidth + 1;
 
-  cay_search_key_t                            key;
-  cay_label_pair_t                            key_cover;
-  logic            [     CountWidth-1:0]      bank_count;
-  cay_pipe_ctl_t                              operand_ctl_q;
-  logic            [       TagWidth-1:0]      operand_tag_q;
-  cay_pipe_ctl_t                              hit_ctl_q;
-  logic            [       TagWidth-1:0]      hit_tag_q;
-  logic                                       lookup_q;
-  logic            [     CountWidth-1:0]      lookup_banks_q;
-  cay_slot_ctl_t                              slot_q;
-  logic            [  ArraySlotBits-1:0]      slot_data_q;
-  logic                                       slot_ahead;
-  logic                                       rule_slot;
-  logic                                       slot_here;
-  logic                                       write_rule;
-  logic                                       write_valid_only;
-  logic                                       read_valid;
-  logic                                       write_any;
-  logic            [ RuleIndexWidth-1:0]      slot_index;
-  logic            [ BankIndexWidth-1:0]      slot_bank;
-  logic            [EntryIndexWidth-1:0]      slot_entry;
-  cay_rule_write_t                            wdata;
-  logic                                       wvalid;
-  logic            [                1:0]      write_label;
-  logic            [                1:0]      write_valid;
-  logic            [                1:0]      copy_half;
-  logic            [      BankCount-1:0][1:0] bank_valid;
-  logic            [      RuleCount-1:0]      bank_hits;
-  logic                                       read_bank_q;
-  logic            [ BankIndexWidth-1:0]      read_bank_index_q;
-  logic            [      BankCount-1:0][1:0] read_bank_valid_q;
-  logic                                       rd_valid_q;
-  logic            [                1:0]      rd_bits_q;
+  cay_search_key_t                                       key;
+  cay_label_pair_t                                       key_cover;
+  logic            [     CountWidth-1:0]                 bank_count;
+  cay_pipe_ctl_t                                         operand_ctl_q;
+  logic            [       TagWidth-1:0]                 operand_tag_q;
+  cay_pipe_ctl_t                                         hit_ctl_q;
+  logic            [       TagWidth-1:0]                 hit_tag_q;
+  logic                                                  lookup_q;
+  logic            [     CountWidth-1:0]                 lookup_banks_q;
+  cay_slot_ctl_t                                         slot_q;
+  logic            [  ArraySlotBits-1:0]                 slot_data_q;
+  logic                                                  rule_slot;
+  logic                                                  slot_here;
+  logic                                                  write_rule;
+  logic                                                  write_valid_only;
+  logic                                                  read_valid;
+  logic                                                  write_any;
+  logic            [ RuleIndexWidth-1:0]                 slot_index;
+  logic            [ BankIndexWidth-1:0]                 slot_bank;
+  logic            [EntryIndexWidth-1:0]                 slot_entry;
+  cay_rule_write_t                                       wdata;
+  logic                                                  wvalid;
+  logic            [     EpochCount-1:0]                 write_label;
+  logic            [     EpochCount-1:0]                 write_valid;
+  logic            [     EpochCount-1:0]                 copy_half;
+  logic            [      BankCount-1:0][EpochCount-1:0] bank_valid;
+  logic            [      RuleCount-1:0]                 bank_hits;
+  logic                                                  read_bank_q;
+  logic            [ BankIndexWidth-1:0]                 read_bank_index_q;
+  logic            [      BankCount-1:0][EpochCount-1:0] read_bank_valid_q;
+  logic                                                  rd_valid_q;
+  logic            [     EpochCount-1:0]                 rd_bits_q;
 
   // Assemble the search key
   assign key.labels.src       = src_label_i.label;
@@ -133,15 +132,19 @@ module cay_tcam_array
 
   // Hand a rule slot to its bank one step ahead of the compare step. The bank
   // registers it and writes at the compare step, as a key would compare.
-  assign slot_ahead = side_i.ctl.slot && (slot_q.op != SlotIdle);
-  assign rule_slot = slot_ahead && (slot_q.table_id inside {TableRule, TableRuleValid});
-  assign write_rule = (slot_q.op == SlotWrite) && (slot_q.table_id == TableRule);
-  assign write_valid_only = (slot_q.op == SlotWrite) && (slot_q.table_id == TableRuleValid);
+  // The write kind is decoded without the marker, because request_i carries it.
+  assign rule_slot = slot_decode(
+      side_i.ctl.slot, slot_q, slot_q.table_id inside {TableRule, TableRuleValid}
+  ).here;
+  assign write_rule = slot_decode(1'b1, slot_q, slot_q.table_id == TableRule).write;
+  assign write_valid_only = slot_decode(1'b1, slot_q, slot_q.table_id == TableRuleValid).write;
   assign write_any = write_rule || write_valid_only;
 
   // Read valid bits at the compare step
-  assign slot_here = operand_ctl_q.slot && (slot_q.op != SlotIdle);
-  assign read_valid = slot_here && (slot_q.op == SlotRead) && (slot_q.table_id == TableRuleValid);
+  assign slot_here = slot_decode(operand_ctl_q.slot, slot_q, 1'b1).here;
+  assign read_valid = slot_decode(
+      operand_ctl_q.slot, slot_q, slot_q.table_id == TableRuleValid
+  ).read;
 
   assign slot_index = slot_q.index[RuleIndexWidth-1:0];
   assign slot_bank = slot_index[RuleIndexWidth-1-:BankIndexWidth];
@@ -151,7 +154,7 @@ module cay_tcam_array
   assign wvalid = write_rule ? wdata.valid : slot_data_q[0];
 
   // Select the halves written and copied
-  for (genvar h = 0; h < 2; h++) begin : gen_half
+  for (genvar h = 0; h < EpochCount; h++) begin : gen_half
     localparam bit Half = (h == 1);
 
     assign write_label[h] = write_rule && (slot_q.epoch == Half);

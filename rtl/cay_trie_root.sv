@@ -19,8 +19,8 @@ module cay_trie_root
     output logic          [TrieRootBits-1:0] rd_data_o
 );
 
-  cay_trie_root_t [1:0] root_d;
-  cay_trie_root_t [1:0] root_q;
+  cay_trie_root_t [EpochCount-1:0] root_d;
+  cay_trie_root_t [EpochCount-1:0] root_q;
   cay_trie_root_t key_root_q;
   cay_pipe_ctl_t ctl_q;
   logic [AddrWidth-1:0] addr_q;
@@ -56,9 +56,9 @@ module cay_trie_root
   end
 
   // Slots act on the roots in the cycle a key would read them
-  assign slot_here  = ctl_q.slot && (slot_i.op != SlotIdle) && (slot_i.table_id == table_i);
-  assign slot_write = slot_here && (slot_i.op == SlotWrite);
-  assign slot_read  = slot_here && (slot_i.op == SlotRead);
+  assign slot_here  = slot_decode(ctl_q.slot, slot_i, slot_i.table_id == table_i).here;
+  assign slot_write = slot_decode(ctl_q.slot, slot_i, slot_i.table_id == table_i).write;
+  assign slot_read  = slot_decode(ctl_q.slot, slot_i, slot_i.table_id == table_i).read;
 
   // Hold both roots, write the next copy, copy forward on retire
   always_comb begin
