@@ -30,19 +30,19 @@ module cay_route_level
     output logic            [WordBits-1:0] read_data_o
 );
 
-  // Smallest radix that reduces the rows to one word in the given stages
-  function automatic int unsigned mux_radix(input int unsigned rows, input int unsigned stages);
+  // Smallest radix of a tree that spans the rows in the given stages
+  function automatic int unsigned tree_radix(input int unsigned rows, input int unsigned stages);
     int unsigned radix;
     radix = 1;
-    while (radix ** stages < rows) begin
+    while ((stages > 0) && (radix ** stages < rows)) begin
       radix++;
     end
     return radix;
   endfunction
 
-  // Words left after a number of mux stages
-  function automatic int unsigned mux_nodes(input int unsigned rows, input int unsigned radix,
-                                            input int unsigned stages);
+  // Nodes of a tree level that spans the rows in a number of stages
+  function automatic int unsigned tree_nodes(input int unsigned rows, input int unsigned radix,
+                                             input int unsigned stages);
     return (rows + radix ** stages - 1) / (radix ** stages);
   endfunction
 
@@ -69,8 +69,8 @@ module cay_route_level
   localparam int unsigned Rows = Buckets / RowWords;
   localparam int unsigned WordAddrWidth = $clog2(RowWords);
   localparam int unsigned RowIndexWidth = BucketIndexWidth - WordAddrWidth;
-  localparam int unsigned Radix = mux_radix(Rows, MuxStages);
-  localparam int unsigned Groups = mux_nodes(Rows, Radix, 1);
+  localparam int unsigned Radix = tree_radix(Rows, MuxStages);
+  localparam int unsigned FanRadix = tree_radix(Rows, FanoutStages);
   localparam int unsigned LevelLatency = level_cycles(FanoutStages, MuxStages);
   localparam int unsigned RecordDepth = LatAddress + FanoutStages + LatMacro + MuxStages;
   localparam bit RouteLevel = (Table == TableRoute);
@@ -99,16 +99,16 @@ module cay_route_level
   logic                                                         access;
   logic               [BucketIndexWidth-1:0]                    access_index;
   logic               [   RowIndexWidth-1:0]                    access_row;
+  logic               [   WordAddrWidth-1:0]                    access_word;
+  logic                                                         access_slot_write;
   logic               [            Rows-1:0]                    row_enable;
-  logic               [            Rows-1:0]                    row_q;
-  logic               [   WordAddrWidth-1:0]                    word_q;
-  logic                                                         write_q;
+  logic                                                         slot_write_q;
   logic                                                         slot_read_q;
 
   // Macro access
   logic               [            Rows-1:0]                    macro_row;
-  logic               [          Groups-1:0]                    macro_write;
-  logic               [          Groups-1:0][WordAddrWidth-1:0] macro_word;
+  logic               [            Rows-1:0]                    macro_write;
+  logic               [            Rows-1:0][WordAddrWidth-1:0] macro_word;
   logic                                                         access_write;
   logic                                                         access_slot_read;
   logic               [            Rows-1:0][     WordBits-1:0] row_data;
@@ -185,6 +185,8 @@ module cay_route_level
   assign access = key_read || slot_take;
   assign access_index = slot_take ? slot_index_q : walk_i.index;
   assign access_row = access_index[BucketIndexWidth-1:WordAddrWidth];
+  assign access_word = access_index[WordAddrWidth-1:0];
+  assign access_slot_write = slot_take && (slot_op_q == SlotWrite);
 
   for (genvar r = 0; r < Rows; r++) begin : gen_row_enable
     assign row_enable[r] = access && (access_row == RowIndexWidth'(r));
@@ -192,50 +194,81 @@ module cay_route_level
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_q       <= '0;
-      word_q      <= '0;
-      write_q     <= 1'b0;
-      slot_read_q <= 1'b0;
+      slot_write_q <= 1'b0;
+      slot_read_q  <= 1'b0;
     end else begin
-      row_q       <= row_enable;
-      word_q      <= access_index[WordAddrWidth-1:0];
-      write_q     <= slot_take && (slot_op_q == SlotWrite);
-      slot_read_q <= slot_take && (slot_op_q == SlotRead);
+      slot_write_q <= access_slot_write;
+      slot_read_q  <= slot_take && (slot_op_q == SlotRead);
     end
   end
 
-  // Fan the address out to the row groups
-  if (FanoutStages == 0) begin : gen_no_fanout
-    assign macro_row   = row_q;
-    assign macro_write = {Groups{write_q}};
-    assign macro_word  = {Groups{word_q}};
-  end else begin : gen_fanout
-    // Keep one copy per group, or synthesis merges them back into one
-    (* keep *) logic [FanoutStages-1:0][Rows-1:0] row_fan_q;
-    (* keep *) logic [FanoutStages-1:0][Groups-1:0] write_fan_q;
-    (* keep *) logic [FanoutStages-1:0][Groups-1:0][WordAddrWidth-1:0] word_fan_q;
+  // Fan the address out through a register tree, from the address register
+  // in stage 0 to one copy per row in the last stage, where the row enable is
+  // the chip enable. Each word and write copy loads only when one of its rows
+  // is accessed. This keeps the pins of other rows quiet, and it makes the
+  // copies differ, because synthesis merges equal copies back into one flop of
+  // high fan-out even when they are marked keep.
+  for (genvar s = 0; s <= FanoutStages; s++) begin : gen_fan
+    localparam int unsigned Copies = tree_nodes(Rows, FanRadix, FanoutStages - s);
+    localparam int unsigned Span = FanRadix ** (FanoutStages - s);
+
+    logic [  Rows-1:0]                    rows_in;
+    logic [  Rows-1:0]                    rows_q;
+    logic [Copies-1:0][WordAddrWidth-1:0] word_q;
+    logic [Copies-1:0]                    write_q;
+
+    if (s == 0) begin : gen_from_access
+      assign rows_in = row_enable;
+    end else begin : gen_from_stage
+      assign rows_in = gen_fan[s-1].rows_q;
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        row_fan_q   <= '0;
-        write_fan_q <= '0;
-        word_fan_q  <= '0;
+        rows_q <= '0;
       end else begin
-        row_fan_q[0]   <= row_q;
-        write_fan_q[0] <= {Groups{write_q}};
-        word_fan_q[0]  <= {Groups{word_q}};
-        for (int unsigned f = 1; f < FanoutStages; f++) begin
-          row_fan_q[f]   <= row_fan_q[f-1];
-          write_fan_q[f] <= write_fan_q[f-1];
-          word_fan_q[f]  <= word_fan_q[f-1];
-        end
+        rows_q <= rows_in;
       end
     end
 
-    assign macro_row   = row_fan_q[FanoutStages-1];
-    assign macro_write = write_fan_q[FanoutStages-1];
-    assign macro_word  = word_fan_q[FanoutStages-1];
+    for (genvar c = 0; c < Copies; c++) begin : gen_copy
+      localparam int unsigned First = c * Span;
+      localparam int unsigned Count = (First + Span <= Rows) ? Span : Rows - First;
+
+      logic                     load;
+      logic [WordAddrWidth-1:0] word_in;
+      logic                     write_in;
+      logic [WordAddrWidth-1:0] copy_word_q;
+      logic                     copy_write_q;
+
+      assign load = |rows_in[First+:Count];
+
+      if (s == 0) begin : gen_from_access
+        assign word_in  = access_word;
+        assign write_in = access_slot_write;
+      end else begin : gen_from_parent
+        assign word_in  = gen_fan[s-1].word_q[c/FanRadix];
+        assign write_in = gen_fan[s-1].write_q[c/FanRadix];
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          copy_word_q  <= '0;
+          copy_write_q <= 1'b0;
+        end else if (load) begin
+          copy_word_q  <= word_in;
+          copy_write_q <= write_in;
+        end
+      end
+
+      assign word_q[c]  = copy_word_q;
+      assign write_q[c] = copy_write_q;
+    end
   end
+
+  assign macro_row   = gen_fan[FanoutStages].rows_q;
+  assign macro_write = gen_fan[FanoutStages].write_q;
+  assign macro_word  = gen_fan[FanoutStages].word_q;
 
   // Carry the slot flags to the access point
   cay_delay_line #(
@@ -244,7 +277,7 @@ module cay_route_level
   ) u_slot_flags (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .data_i({write_q, slot_read_q}),
+      .data_i({slot_write_q, slot_read_q}),
       .data_o({access_write, access_slot_read})
   );
 
@@ -256,8 +289,8 @@ module cay_route_level
     ) u_sram (
         .clk_i  (clk_i),
         .ce_i   (macro_row[r]),
-        .we_i   (macro_write[r/Radix]),
-        .addr_i (macro_word[r/Radix]),
+        .we_i   (macro_write[r]),
+        .addr_i (macro_word[r]),
         .wdata_i(slot_data_q),
         .rdata_o(row_data[r])
     );
@@ -277,15 +310,15 @@ module cay_route_level
       if (!rst_ni) begin
         read_row_q[r] <= 1'b0;
       end else begin
-        read_row_q[r] <= macro_row[r] && !macro_write[r/Radix];
+        read_row_q[r] <= macro_row[r] && !macro_write[r];
       end
     end
   end
 
   // Reduce the rows by Radix in every mux stage, loading only the word read
   for (genvar s = 0; s < MuxStages; s++) begin : gen_mux
-    localparam int unsigned Inputs = mux_nodes(Rows, Radix, s);
-    localparam int unsigned Outputs = mux_nodes(Rows, Radix, s + 1);
+    localparam int unsigned Inputs = tree_nodes(Rows, Radix, s);
+    localparam int unsigned Outputs = tree_nodes(Rows, Radix, s + 1);
 
     logic [ Inputs-1:0]               select;
     logic [ Inputs-1:0][WordBits-1:0] data;
@@ -490,7 +523,8 @@ module cay_route_level
       (Rows >= 1) && (Rows * RowWords == Buckets) && (RowWords == (1 << WordAddrWidth)))
   `CAY_ASSERT_INIT(IndexFits_A,
                    (Buckets <= (1 << BucketIndexWidth)) && (NextBuckets <= (1 << BucketIndexWidth)))
-  `CAY_ASSERT_INIT(MuxReduces_A, (MuxStages >= 1) && (mux_nodes(Rows, Radix, MuxStages) == 1))
+  `CAY_ASSERT_INIT(MuxReduces_A, (MuxStages >= 1) && (tree_nodes(Rows, Radix, MuxStages) == 1))
+  `CAY_ASSERT_INIT(FanoutReaches_A, tree_nodes(Rows, FanRadix, FanoutStages) == 1)
   `CAY_ASSERT_INIT(WordFits_A,
                    EntryBits * Entries + LengthWidth <= WordBits - WordBits / ParityGroupBits)
 
@@ -514,13 +548,19 @@ module cay_route_level
   `CAY_ASSERT(OneAccess_A, $onehot0(row_enable) && !(key_read && slot_take))
   `CAY_ASSERT(WordReadForCompare_A, compare_read |-> word_valid)
   `CAY_ASSERT(ReadOnlyWhenAsked_A, word_valid |-> compare_read || read_done)
-  `CAY_ASSERT(WriteOnlyForSlot_A, (|macro_write) |-> access_write)
+  `CAY_ASSERT(WriteOnlyForSlot_A, (|(macro_row & macro_write)) |-> access_write)
+  for (genvar r = 0; r < Rows; r++) begin : gen_row_check
+    `CAY_ASSERT(RowCopyCurrent_A,
+                macro_row[r] |-> {macro_word[r], macro_write[r]} == $past(
+                    {access_word, access_slot_write}, LatAddress + FanoutStages
+                ))
+  end
 
   // Check the slot protocol
   `CAY_ASSERT(LoadHasOperation_A,
               slot_load_i |-> (slot_i.op == SlotWrite) || (slot_i.op == SlotRead))
   `CAY_ASSERT(SlotIndexInRange_A, pending_q |-> 32'(slot_index_q) < Buckets)
-  `CAY_ASSERT(MarkerTakesSlot_A, slot_take |=> !pending_q && (write_q || slot_read_q))
+  `CAY_ASSERT(MarkerTakesSlot_A, slot_take |=> !pending_q && (slot_write_q || slot_read_q))
   `CAY_ASSERT(PendingClearsByMarker_A, $fell(pending_q) |-> $past(slot_take))
   `CAY_ASSERT(AccessFromMarker_A, access_write || access_slot_read |-> $past
                                   (slot_take, LatAddress + FanoutStages))
@@ -546,6 +586,8 @@ module cay_route_level
   `CAY_ASSERT(LatencyFixed_A, settled |-> (walk_o.key == $past(walk_i.key, LevelLatency)
                               ) && (walk_o.slot == $past(walk_i.slot, LevelLatency)
                               ) && (walk_o.tag == $past(walk_i.tag, LevelLatency)))
+  `CAY_ASSERT(RowsAfterFanout_A, settled |-> macro_row == $past(row_enable,
+                                                                LatAddress + FanoutStages))
   `CAY_ASSERT(PassUnchanged_A, settled && !$past(key_read, LevelLatency) |-> walk_o == $past
                                (walk_i, LevelLatency))
 

@@ -65,11 +65,11 @@ package cay_route_pkg;
   localparam int unsigned Level1MuxStages = 1;
   localparam int unsigned Level2FanoutStages = 0;
   localparam int unsigned Level2MuxStages = 1;
-  localparam int unsigned Level3FanoutStages = 0;
+  localparam int unsigned Level3FanoutStages = 1;
   localparam int unsigned Level3MuxStages = 2;
-  localparam int unsigned RouteFanoutStages = 1;
+  localparam int unsigned RouteFanoutStages = 2;
   localparam int unsigned RouteMuxStages = 2;
-  localparam int unsigned LatSpare = 3;
+  localparam int unsigned LatSpare = 1;
   localparam int unsigned LatResult = 2;
   localparam int unsigned Latency = 32;
 
