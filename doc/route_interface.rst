@@ -169,9 +169,9 @@ or duplicated.
 * when no place in the result queue is left for another key.
 
 The block holds one credit for each of the 64 result queue places. It takes a
-credit for every key it accepts (slot markers need none) and gets it back when
-a result handshake takes place, so no more than 64 keys are ever accepted and
-not yet taken at the result port.
+credit for every key it accepts (slot markers need none) and gets it back in
+the cycle after a result handshake, so no more than 64 keys are ever accepted
+and not yet taken at the result port.
 The cycle in which ``key_ready_o`` falls for lack of a place is left to the
 design, and a test must not depend on it. With the sink always ready,
 ``key_ready_o`` never falls for this reason, so after init done it is high in

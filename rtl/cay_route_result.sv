@@ -56,6 +56,7 @@ module cay_route_result
   logic                                    out_load;
   logic                                    out_valid_q;
   cay_route_result_t                       out_q;
+  logic                                    credit_q;
 
   // Counters
   logic              [   CounterWidth-1:0] lookups_q;
@@ -144,7 +145,18 @@ module cay_route_result
 
   assign result_valid_o = out_valid_q;
   assign result_o       = out_q;
-  assign credit_o       = handshake;
+
+  // Return the credit a cycle after the handshake, so that result_ready_i
+  // ends at this flop and not in the front end's admission logic
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= 1'b0;
+    end else begin
+      credit_q <= handshake;
+    end
+  end
+
+  assign credit_o = credit_q;
 
   // Count keys and parity errors as they enter the queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -203,7 +215,7 @@ module cay_route_result
   `CAY_ASSERT(ResultHeld_A, result_valid_o && !result_ready_i |=> result_valid_o && $stable
                             (result_o))
   `CAY_ASSERT(MissFieldsZero_A, result_valid_o && (result_o.status != StatusHit) |-> miss_zero)
-  `CAY_ASSERT(CreditOnHandshake_A, credit_o == (result_valid_o && result_ready_i))
+  `CAY_ASSERT(CreditAfterHandshake_A, credit_o == $past(result_valid_o && result_ready_i))
   `CAY_ASSERT(ErrorNeedsKey_A, parity_error_o |-> done_valid_q)
 
   `CAY_COVER(QueueFull_C, queue_full)
