@@ -26,12 +26,17 @@ BLOCK_UNITS["acl"] = {
     "engine": (["cay_update_engine.sv"], "engine_unit"),
     "window": (["cay_reg_window.sv"], "acl_reg_access"),
 }
+# A route row names several tests joined by "+", and any of them may catch it
 BLOCK_UNITS["route"] = {
-    "route_frontend": (["cay_route_frontend.sv"], "route_basic"),
-    "route_level": (["cay_route_level.sv", "cay_route_match.sv"], "level_unit_upper"),
-    "route_result": (["cay_route_result.sv"], "route_basic"),
-    "route_engine": (["cay_route_engine.sv", "cay_route_form_check.sv"], "route_cmd_errors"),
-    "route_window": (["cay_route_window.sv"], "route_axi_random"),
+    "frontend": (["cay_route_frontend.sv"],
+                 "route_basic+route_throughput+route_parity_errors+route_reset_traffic"),
+    "level": (["cay_route_level.sv", "cay_route_match.sv"],
+              "route_basic+route_churn_small+route_parity_errors+route_readback"),
+    "result": (["cay_route_result.sv"], "route_basic+route_throughput+route_parity_errors"),
+    "engine": (["cay_route_engine.sv", "cay_route_form_check.sv"],
+               "route_cmd_errors+route_form_errors+route_readback+route_overflow_mid_data"),
+    "window": (["cay_route_window.sv"],
+               "route_axi_random+route_cmd_errors+route_parity_clear_race+route_readback"),
 }
 
 # Fault operators, tried in this order on a drawn line

@@ -35,6 +35,11 @@ def load_table(path=TABLE):
     return [dict(zip(fields, line.split("\t"))) for line in lines[1:] if line.strip()]
 
 
+# A row may name several tests joined by "+", and a mutant is killed when any fails
+def row_tests(row):
+    return row["test"].split("+")
+
+
 def load_waivers():
     if not WAIVERS.exists():
         return {}
@@ -132,7 +137,7 @@ def run_mutant(row, jobs, timeout, source):
     copy = make_copy(row, source)
     if copy is None:
         return "tree changed since the reference run"
-    output = runner(copy, jobs, [row["test"]], timeout, copy / "run.log")
+    output = runner(copy, jobs, row_tests(row), timeout, copy / "run.log")
     if "BUILD FAILED" in output:
         return "no build"
     summary = re.findall(r"^(\d+) passed, (\d+) failed$", output, re.M)
@@ -210,8 +215,9 @@ def main():
     for row in rows:
         problem = check_line(row)
         if problem is None and not (PROOFS / f"{row['id']}.eqy").is_file() \
-                and row["test"] not in listed:
-            problem = f"test '{row['test']}' is not in {run_tests.relative(run_tests.TEST_LIST)}"
+                and any(name not in listed for name in row_tests(row)):
+            missing = [name for name in row_tests(row) if name not in listed]
+            problem = f"test '{missing[0]}' is not in {run_tests.relative(run_tests.TEST_LIST)}"
         if problem:
             say(f"error: {row['id']} {problem}")
             report(row, "table out of date", "-", 0)
@@ -221,8 +227,9 @@ def main():
             simulated.append(row)
 
     # Start the mutants of the largest testbench first
-    simulated.sort(key=lambda row: (listed[row["test"]].top != "cay_acl_tb", row["id"]))
-    names = sorted({row["test"] for row in simulated})
+    simulated.sort(key=lambda row: (listed[row_tests(row)[0]].top not in run_tests.HEAVY_TOPS,
+                                    row["id"]))
+    names = sorted({name for row in simulated for name in row_tests(row)})
     say(f"running {len(rows)} mutant(s), {len(proved)} of them by eqy proof, "
         f"{len(simulated)} against {len(names)} test(s) on {jobs} core(s)")
 
@@ -244,7 +251,7 @@ def main():
         proof = PROOFS / f"{row['id']}.eqy"
         if proof.is_file():
             return row, run_proof(row, proof), "eqy", time.monotonic() - start
-        if reference.get(row["test"]) is not None:
+        if any(reference.get(name) is not None for name in row_tests(row)):
             return row, "reference test fails", row["test"], 0.0
         return row, run_mutant(row, 1, args.timeout, source), row["test"], \
             time.monotonic() - start
