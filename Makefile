@@ -167,8 +167,16 @@ model:
 formal:
 	bash dv/formal/run_formal.sh
 
+# The route lookup's units whose own tests pass, so that their rows run here
+ROUTE_MUTANT_TABLE := dv/mutants/route_mutants.tsv
+ROUTE_MUTANT_UNITS ?= frontend level result engine window
+
 mutants:
-	python3 dv/mutants/run.py $(MUTANT_ARGS) $(MUTANT_UNITS)
+	@status=0; \
+	python3 dv/mutants/run.py $(MUTANT_ARGS) $(MUTANT_UNITS) || status=1; \
+	echo "== route lookup mutants"; \
+	python3 dv/mutants/run.py --table $(ROUTE_MUTANT_TABLE) $(MUTANT_ARGS) $(ROUTE_MUTANT_UNITS) || status=1; \
+	exit $$status
 
 # OpenSTA on one netlist: $(1) top, $(2) netlist, $(3) log, then extra variables
 STA = TMPDIR=/tmp CAY_TOP=$(1) CAY_NETLIST=$(2) CAY_DETAIL=$(basename $(3)).rpt $(4) \

@@ -1,6 +1,8 @@
 # Cayuga-ACL
 
-Cayuga-ACL is an IPv6 ingress ACL classifier IP block in SystemVerilog. It holds
+Cayuga-ACL is a repository of IPv6 forwarding IP blocks in SystemVerilog: the
+ACL classifier `cay_acl`, described first, and the route lookup `cay_route`
+(section Route lookup). The classifier is an IPv6 ingress ACL classifier. It holds
 2,048 ternary rules over a 120-bit label-compressed search key and two label
 tries (source and destination) of 8,192 referenced prefixes each. It classifies
 one key per clock with a fixed latency of 44 cycles and takes hitless
@@ -56,11 +58,78 @@ make-before-break updates through two epochs. The label encoding follows
   `TrieResults` build fewer banks, fewer rules per bank and smaller trie
   memories with the same ports and register map.
 
+## Route lookup
+
+The repository also holds `cay_route`, an IPv6 longest-prefix-match route
+lookup for full tables (262,144 routes in one VRF beside 1,023 small VRFs). It
+stands alone, with its own top `rtl/cay_route.sv`, file list
+`rtl/cay_route.f`, package, testbench, documents and synthesis setup, and
+shares only the generic wrappers with the classifier. It looks up one key per
+clock with a fixed latency of 32 cycles and takes route changes without
+stopping lookups. It is under development and has no release yet. Its
+specification is `doc/route_interface.rst`, its verification guide
+`doc/route_verification.rst`, and its C register header
+`sw/include/cay_route_regs.h`.
+
+```text
+             +----------------+  walk   +---------+   +---------+   +---------+   +-------------+
+ key_i ----->| key front end  |-------->| level 1 |-->| level 2 |-->| level 3 |-->| route level |--+
+ (valid/     | input register,|         |   64    |   |   256   |   |  1,024  |   |   20,480    |  |
+  ready)     | credits, slots,|         | buckets |   | buckets |   | buckets |   |   buckets   |  |
+             | VRF table 1,024|         | 4,096 b |   | 4,096 b |   | 4,096 b |   |   2,048 b   |  |
+             +----------------+         +---------+   +---------+   +---------+   +-------------+  |
+                     ^                       ^             ^             ^               ^          |
+                     |   slot registers, loaded once per command (bucket word or VRF entry)         |
+ AXI4-Lite --> [register window, command FIFO 64] --> [update engine: staging, form check,          |
+                     ^                                  parity, one slot command in flight]         |
+                     |                                                                               |
+ result_o <--------- | ------------------------- [result queue 64, credits, counters] <-------------+
+ (valid/ready)       +---- credit return
+```
+
+- Tree of wide SRAM buckets: a bucket holds a pivot length and up to 46
+  (upper levels) or 23 (route level) sorted entries of a length, 64 suffix
+  bits below the pivot and a payload. Each level compares the key with every
+  entry of one bucket in parallel and takes the first match. A VRF table
+  entry names the level and bucket where a VRF's walk starts.
+- One even-parity bit per 128-bit group of every bucket word and one per VRF
+  entry, computed by the engine. A parity error on a lookup ends the key with
+  status ERROR and records the table and index of the first error.
+- Hitless updates: every write rides a slot marker through the same pipeline
+  as the keys, so each key walks the tables as they stood at its acceptance.
+  The host writes new buckets into free places and links them with one write.
+- The engine checks the form of every bucket it writes (lengths, order,
+  default child of every upper bucket, payload range) and halts on any
+  command error or FIFO overflow until the host clears it, which flushes the
+  queue and the staging buffer.
+- Memories on ASAP7: 737 macros (720 `fakeram7_256x256`, 16
+  `fakeram7_64x256`, one `fakeram7_2048x39`), with only the addressed row of
+  macros enabled.
+
+Measured results of the route lookup. Tests are listed in `dv/tests/list.txt`
+(and the long churn in `dv/tests/list_long.txt`), and each prints its figures
+in its log under `build/test/logs/`. Targets are the route plan's:
+
+| Figure | Target | Measured | Measured by |
+|--------|--------|----------|-------------|
+| Keys accepted per cycle, no updates, sink always ready | exactly 1.0 | 1.0000 (10,240 keys in 10,240 cycles) | `make test`, `route_throughput` |
+| Keys accepted per cycle, one slot command every 64 cycles (bucket writes to every level, VRF writes and reads) | at least 0.98 | 0.9844 (12,600 keys in 12,800 cycles, 200 slots for 200 commands) | `make test`, `route_throughput` |
+| Latency from key to result | exactly 32 cycles | 32 for every key checked with the queue empty and the sink ready, in every test (204,481 keys in `route_vrf_replace_full`) | `make test` |
+| Capacity shapes, full size | every shape loads and classifies | public table 262,144 + 16,368 routes, data-centre hosts 133,120, isolated hosts 16,384, nesting 257: all classify with no key misrouted (the three large shapes preloaded through the memory hierarchy, each beside a window-loaded test of the same shape at a smaller size) | `make test`, `route_capacity_*` |
+| Route churn, 20,000 changes on the full public table, full-rate keys, random sink backpressure | no key misrouted, lost, duplicated, reordered or stalled beyond its slot, each address switches once | met: 3,599,708 keys checked; bucket writes per change mean 1.57, maximum 94 (335 splits, 603 merges) | `python3 dv/run_tests.py --test-list dv/tests/list_long.txt route_churn_long` (outside CI; `route_churn` runs 300 changes in CI) |
+| VRF of 16,384 routes replaced under full-rate keys | old answers before the VRF write, new after, exactly | met, twice, checked against the link slot | `make test`, `route_vrf_replace_full` |
+| Full-size timing, before placement | 450 MHz at the slow corner | +484.9 ps worst slack (373,608 cells, 78,916 flops, 737 macros) | `make synth-route` |
+| Update protocol model | correct runs pass, faulty variants give counterexamples | 2 correct runs pass (up to 96,957 states), 4 faulty variants each give a counterexample | `make model` |
+| Formal proofs | all pass | 3 of 3 unbounded proofs pass (window, engine, front end) | `make formal` |
+
+Not yet run for the route lookup: `make pnr` of its units, gate-level checks,
+and a layout of any kind. The known issues list the rest.
+
 ## Layout
 
 | Folder | Contents |
 |--------|----------|
-| `rtl/` | The design, file lists `cay_acl.f`, `cay_acl_min.f` and `cay_acl_small.f`, lint waivers |
+| `rtl/` | The designs, file lists `cay_acl.f`, `cay_acl_min.f`, `cay_acl_small.f` and `cay_route.f`, lint waivers of each block |
 | `dv/tb/` | Testbenches, reference model, host model |
 | `dv/tests/` | Test list, test inputs in `cases/` |
 | `dv/formal/` | SymbiYosys proofs |
@@ -70,7 +139,7 @@ make-before-break updates through two epochs. The label encoding follows
 | `dv/gate/` | Gate-level reset check and netlist wrapper for the top-level testbench |
 | `doc/` | Interface specification, user guide, verification, design review, known issues |
 | `syn/` | ORFS configuration, unit sizes for layout, constraints, timing and layout checks |
-| `sw/include/` | C register header |
+| `sw/include/` | C register headers of both blocks |
 
 ## Running
 
@@ -87,15 +156,16 @@ limit. Each target can also be run alone:
 
 | Target | What it does |
 |--------|--------------|
-| `make lint` | Verilator `-Wall` and slang on the default, smallest, `small` and macro builds |
+| `make lint` | Verilator `-Wall` and slang on the classifier's default, smallest, `small` and macro builds and the route lookup's builds with and without macros, and both register headers |
 | `make test` | Every test of `dv/tests/list.txt` under Verilator, assertions on, with coverage counters in the top-level and wrappers testbenches |
-| `make elab` | Yosys elaboration, checks for latches, loops and drivers |
+| `make elab` | Yosys elaboration of the classifier's builds and the route lookup, checks for latches, loops and drivers |
 | `make coverage` | Line, branch and cover-point coverage of the top-level and wrappers tests, from the data of `make test` when run after it |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | The mutant table against its tests: the reference tests run on the unmutated builds of `make test`, each mutant is built from the compiler cache, and eqy proves the two equivalent mutants |
 | `make model` | Murphi protocol models (needs the `rumur` package), outside CI |
 | `make synth` | ORFS synthesis of the full default build for ASAP7 and timing at the slow corner, outside CI |
-| `make synth-unit UNIT=<module>` | The same for one unit at full size |
+| `make synth-route` | ORFS synthesis of the route lookup at full size for ASAP7 and timing at the slow corner, outside CI |
+| `make synth-unit UNIT=<module>` | The same for one classifier unit at full size |
 | `make pnr` | ORFS layout of the units of `syn/units.mk`, one at a time, and the pass check `syn/check_pnr.py`, outside CI |
 | `make gate-reset`, `make gate-test` | Gate-level checks of the `small` build (`rtl/cay_acl_small.f`): reset from X in Icarus with the ASAP7 cell models, and one top-level test under Verilator on the netlist with each cell replaced by its Liberty function, outside CI |
 
