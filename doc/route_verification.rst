@@ -1,0 +1,648 @@
+Route lookup verification
+=========================
+
+The route lookup is checked against one transaction-level reference model, a
+longest-prefix match over the raw routes of each VRF. The model never sees a
+bucket, a pivot or a bucket index, so the host's tree building, the engine's
+form check and parity, the slot markers and the four levels are all checked
+end to end by the answers they give. Expected values come from the reference
+model or from the testbench's own models, never from the design.
+
+The testbenches are plain SystemVerilog under Verilator, with classes, queues
+and tasks, run with assertions on and a fixed seed per test. You run the
+route and level unit tests with ``make test``, or alone with ``python3
+dv/run_tests.py route_ level_unit`` (route build). In the last such run on
+main all 36 tests passed.
+
+Top-level testbench
+-------------------
+
+The top-level testbench ``cay_route_tb`` instantiates ``cay_route`` once. Its
+models sit in ``dv/tb/cay_route_tb_pkg.sv`` and its tasks in the
+``dv/tb/cay_route_tb_*.svh`` files that the top includes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Model
+     - File
+     - Job
+   * - Reference model
+     - ``cay_route_tb_pkg.sv`` (``cay_route_ref``)
+     - Raw routes per VRF and the longest match over them, with the answer
+       after the change in flight
+   * - Host model
+     - ``cay_route_tb_pkg.sv`` (``cay_route_host``)
+     - Raw routes, bucket trees, free lists and the write plan of each change
+   * - Host sequences
+     - ``cay_route_tb_host.svh``
+     - Plans a change, sends it inside a change window and commits it to the
+       reference
+   * - AXI driver and command path
+     - ``cay_route_tb_axi.svh``
+     - AXI4-Lite master, FIFO room, DATA staging, slot commands and read-back
+   * - Key source, result sink, scoreboard
+     - ``cay_route_tb_traffic.svh``
+     - Keys drawn from the route set, sink backpressure, and the checks below
+   * - Shape generator and preload
+     - ``cay_route_tb_shapes.svh``, ``cay_route_tb_preload.svh``
+     - Capacity shapes from a seed, and their images written into the
+       memories
+
+Reference model
+~~~~~~~~~~~~~~~
+
+Each VRF's routes are held in one map keyed by the prefix length and the
+masked prefix, with a count of routes per length. A lookup tries the lengths
+from /128 down, skips the lengths that hold no route, and returns HIT with
+the next hop and length of the first route found, or NO_ROUTE. A VRF that
+holds no table gives NO_VRF. While a change is in flight the model also gives
+the answer of the route set after it. For a change of a whole VRF that set is
+a copy of the new table. For route edits on the full public table it applies
+the change's announces and withdrawals on the fly, because a copy of a
+262,144-route table per change costs more than the change.
+
+Host model and write planner
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The host model keeps the raw routes of each VRF and builds its bucket tree
+as the tree rules of the *Route lookup interface specification* require. It
+inserts the routes into a path-compressed binary trie, splits each edge
+longer than 64 bits, and places pivots bottom-up so that no bucket holds more
+than its 46 or 23 entries and no entry lies more than 64 bits below its
+pivot. The pivots then become buckets, each route-level bucket with its
+default route and each upper-level bucket with its own default child. A
+route set that would need a level above level 1 is rejected. Buckets are
+taken from a shuffled free list per level, so trees are scattered over all
+rows. The suffix bits past each entry's length, the fields of empty entries
+and the parity and reserved bits of each image are filled with random bits,
+so a design that compares or stores any of them gives wrong answers or a wrong
+read-back.
+
+The planner turns each change into an ordered write list with exactly one
+link write. It compares the new tree with the old one and finds the one
+bucket to rewrite in place, the lowest bucket of the old tree whose subtree
+holds every change. When the start bucket moves, or a whole VRF is
+created, replaced or removed, the link is a WRITE_VRF instead. Each changed
+bucket below the link is written into a free bucket, children before parents,
+and the link comes last. When a change alters the default routes of other
+route-level buckets, the planner copies each of those buckets and the buckets
+above them into free buckets, so they too go live at the link. The buckets
+that the link leaves unreachable return to the front of their free lists and
+can be reused by the next change. A change that finds too few free buckets is
+rejected before anything is sent, and the host's state is left as it was.
+
+For churn on the full public table the planner rebuilds only the subtree of
+the lowest upper-level bucket above the route that can take the result, and
+falls back to a rebuild of the whole VRF when none can. ``check_tree``
+checks the form rules of each bucket and the tree invariants in the host
+model's self-test and in the capacity and churn tests.
+
+The host also applies its writes to a copy of the memories and can walk
+that copy as the pipeline does. The walk serves the host model's self-test
+and the check of the host images after churn. It is not the reference.
+
+AXI driver and command path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The AXI master drives AW, W and AR from queues of their own, so an address
+can be taken before, with or after its data. Each valid is held until its
+handshake, and a new request waits a random gap (20 % of cycles by default).
+BREADY and RREADY are high in 80 % of cycles by default. Responses are
+matched to requests in order, and a write posted without a wait for its
+response must be answered OKAY unless the test allows errors.
+
+CMD and DATA writes wait for room in the command FIFO. The driver counts
+room from its last FIFO_FREE read and each FIFO write whose response has
+not arrived, as the specification asks of host software. It keeps a copy of
+the staging buffer and leaves out the DATA words that the buffer already
+holds, so many bucket writes stage only the words that changed. A change ends
+when all its writes have been answered and ENGINE busy reads clear. A read-back
+waits for read-back valid before it reads READBACK.
+
+Key source and result sink
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The key source sends scripted keys first (edge keys of chosen routes and the
+keys of directed tests), then keys drawn from the VRFs that the test names.
+Nine keys in ten are placed by a route of the VRF, at its first or last
+address, one below or one past it, at random inside it, or anywhere. The
+tenth is a random address. VRFs without a table give NO_VRF. A key's valid
+is held until it is taken, and a test can set a percentage of gap cycles.
+The result sink raises ``result_ready_i`` with a percentage per cycle that
+the test sets, and 100 % keeps it always ready.
+
+Scoreboard
+~~~~~~~~~~
+
+At each key handshake the scoreboard stores the reference answer for the
+route set at that cycle. Each result must carry the tag of the oldest key
+outstanding and that key's status, next hop and length. A result with no key
+outstanding, a key left without a result after the drain, or a result valid
+with nothing outstanding fails the test. ``result_o`` must be held while
+``result_valid_o`` waits, and ``result_valid_o`` may not fall without a
+handshake.
+
+A result taken earlier than 32 cycles after its key fails. One taken later
+fails when the sink was ready in the due cycle and no earlier result was taken
+in that cycle or after it, that is when the result queue held nothing ahead of
+it. The log gives the number of keys taken at exactly 32 cycles.
+
+Change windows
+~~~~~~~~~~~~~~
+
+The host sequence opens a change window before the first write of a change
+and closes it after ENGINE busy clears. A key accepted in the window may get
+either the old or the new route set's answer and nothing else. Two more
+checks follow from the single link write:
+
+* An address that got the new answer may never get the old one again
+  (switch once).
+* No key accepted after the first key that got a new answer may get an old
+  one, whatever its address.
+
+A window opened as exact, with the sink always ready, also finds its link
+cycle. The slot cycles are then exactly the cycles in which ``key_ready_o``
+is low, so the last one in the window is the link. Keys accepted before it
+must get the old answer and keys after it the new one. Under sink
+backpressure a low ``key_ready_o`` can also mean a full result queue, so the
+churn windows are not exact and keep only the first two checks.
+
+Preload
+~~~~~~~
+
+Loading the full public table through the window would take 65 AXI writes
+for each of its 16,902 route buckets, more than a million cycles, so the
+tests of the three largest shapes, and the churn tests on the public table,
+take ``+PRELOAD``. The host plans each VRF and the reference commits it,
+and nothing is sent. Between two clock edges after init done, with no key
+in flight, the testbench then writes each bucket image, parity included, by
+hierarchical reference into the flop model of ``cay_sram_array`` behind each
+row of macros, through the array's address pattern. It writes the VRF
+entries into the front end's VRF table in the same way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Hierarchy written
+     - Rows of words
+   * - Level 1
+     - ``u_dut.u_level1.gen_row[r].u_sram.u_array``
+     - 1 row of 64
+   * - Level 2
+     - ``u_dut.u_level2.gen_row[r].u_sram.u_array``
+     - 1 row of 256
+   * - Level 3
+     - ``u_dut.u_level3.gen_row[r].u_sram.u_array``
+     - 4 rows of 256
+   * - Route level
+     - ``u_dut.u_route.gen_row[r].u_sram.u_array``
+     - 80 rows of 256
+   * - VRF table
+     - ``u_dut.u_frontend.u_vrf_table.u_array``
+     - 1,024 entries
+
+The preload then reads back 12 buckets spread over each level with
+READ_BUCKET and a spread of VRF entries with READ_VRF, and compares them with
+the host's images. The macro simulation models have none of this hierarchy,
+so a preloaded test run with ``CAY_USE_MACROS`` fails at once. Each preloaded
+shape has a test of the same shape at a smaller size that loads through the
+window, so the command path is checked on each shape.
+
+The parity tests flip one stored bit through the same hierarchy. The flop
+model keeps each word XOR its address pattern, so one flipped flop flips
+exactly one stored bit.
+
+Level unit testbench
+--------------------
+
+``cay_route_level_tb`` holds three instances of ``cay_route_level_bench``,
+each around one ``cay_route_level``, with the parameters of level 3, of the
+route level and of level 1. Only the instance that the test names is
+clocked. Level 2 is checked at the top level only.
+
+The bench keeps a copy of each bucket it writes and computes each
+record's expected output with a match rule of its own, written from the
+specification. In each cycle it checks:
+
+* ``walk_o`` at the level's latency, where bubbles stay bubbles, records
+  that do not read this level pass unchanged, and a key that reads it gets
+  the first matching entry, NO_ROUTE or ERROR with this table and bucket,
+* the row chip enables, which may select only the addressed row and only
+  for a key that reads the level or for the slot access, with its word
+  address and write enable,
+* ``slot_done_o`` in the cycle after a write access, and ``read_data_o``
+  equal to the stored word for a read,
+* no record on ``walk_o`` that was not expected.
+
+The slot inputs change at random outside the load cycle, so the level must
+work from its own slot register. A marker that reaches the level no more
+than AtX cycles after the load was admitted before it and must pass by. The
+directed cases cover pivots 0, 48 and 128, an entry at P + 64, a first match
+ahead of a longer later entry, no match, an empty bucket, lengths below P,
+stored lengths of 200 and 254 (no hang, the formula with at most 64 bits
+compared), a payload past the next level's bucket count, wrong parity written
+through the slot, and stored bits flipped in entry 0, the pivot, the last
+data bit and the first and last parity bits. A reset with a slot pending must
+leave no slot for the next marker. The random phase runs 40,000 cycles over
+48 buckets spread over all rows, with slot commands (two writes to one read)
+as fast as the engine issues them, and marker gaps from the shortest that
+takes the slot to 12 cycles past the engine's earliest marker.
+
+In the last ``make test`` each of ``level_unit_upper``, ``level_unit_route``
+and ``level_unit_level1`` checked about 22,700 reads and 1,100 to 1,900 slot
+commands.
+
+Test plan
+---------
+
+Each test below is listed in ``dv/tests/list.txt`` and runs in ``make
+test``, apart from ``route_churn_long``, which is listed in
+``dv/tests/list_long.txt`` and runs outside CI with ``python3
+dv/run_tests.py --test-list dv/tests/list_long.txt route_churn_long``. The
+shape, size, VRF count and seed of each capacity test are plusargs in its
+list line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``route_host_model``
+     - Host model alone, with no design. VRFs that start at each of the four
+       levels, 400 random announces, withdrawals and next-hop changes, a
+       short route above many route buckets and its withdrawal, and a VRF
+       withdrawn route by route until it falls back to one route bucket and
+       is removed. Each plan is applied one write at a time. No write but the
+       last may reach a live bucket, old answers hold until the link and new
+       ones after it, and the tree invariants hold
+   * - ``route_first_keys``
+     - ``key_ready_o`` rises only after the VRF table clear, no AXI ready
+       before it, an ID read and an IRQ_ENABLE write offered from the end of
+       reset are answered, and the first keys all get NO_VRF
+   * - ``route_basic``
+     - VRFs at all four start levels loaded through the window under keys
+       with gaps and sink backpressure, a /128 at P + 64 of its bucket, edge
+       keys, unused VRFs, and a change with no free route bucket rejected
+       with nothing sent and the route set unchanged
+   * - ``route_full_buckets``
+     - A route-level start bucket of 23 routes split into level 3 by one
+       announce, and a level-3 start bucket of 46 entries split into level
+       2, in exact windows
+   * - ``route_withdraw_merge``
+     - A 120-route VRF withdrawn route by route until it merges back into
+       one empty route bucket, then removed
+   * - ``route_short_route``
+     - A /8 and ::/0 above 700 routes announced, their next hops changed and
+       withdrawn, each rewriting the default routes of many route buckets
+   * - ``route_vrf_replace``
+     - An 800-route VRF replaced three times under full-rate keys, in exact
+       windows
+   * - ``route_churn_small``
+     - 300 random changes on a 3,000-route VRF and a 30-route VRF loaded
+       through the window, sink ready in 75 % of cycles
+   * - ``route_throughput``
+     - Keys per cycle with no updates, and with one slot command every 64
+       cycles in rotation over bucket writes to all four levels, VRF writes,
+       READ_BUCKET and READ_VRF. Each cycle takes a key or is a slot, and
+       the slot cycles equal the commands
+   * - ``route_readback``
+     - READ_BUCKET of each start bucket and up to six buckets per level
+       against the images written, parity included, and READ_VRF of VRFs 0
+       to 11 with even parity
+   * - ``route_formal_sim``
+     - The properties of the three route proofs as SVA under random legal
+       stimulus for 20,000 cycles, with resets in mid-traffic
+       (*Formal proofs*, Route simulation of the same properties)
+   * - ``route_capacity_public``
+     - Public table of 262,144 routes and 1,023 VRFs of 16, preloaded.
+       Keys with the sink always ready, then with 70 % ready and 10 % gaps
+   * - ``route_capacity_public_window``
+     - Public table of 4,096 routes and 15 small VRFs, loaded through the
+       window
+   * - ``route_capacity_hosts``
+     - 16 data-centre VRFs of 128 subnets with 64 hosts each, preloaded
+   * - ``route_capacity_hosts_window``
+     - 2 data-centre VRFs of 16 subnets, loaded through the window
+   * - ``route_capacity_isolated``
+     - 16,384 isolated /128 hosts, preloaded
+   * - ``route_capacity_isolated_window``
+     - 1,024 isolated hosts, loaded through the window
+   * - ``route_capacity_nesting``
+     - Every length /0 to /128 on one address with its siblings, loaded
+       through the window
+   * - ``route_capacity_reject``
+     - Isolated hosts added to the preloaded shape in shrinking batches until
+       a single host is rejected. The rejected change sends nothing, takes no
+       bucket and leaves the route set unchanged, and keys to its hosts get
+       the old answers
+   * - ``route_vrf_replace_full``
+     - A VRF of 16,384 public-mix routes replaced by another and back under
+       full-rate keys, in exact windows
+   * - ``route_churn``
+     - 300 changes on the preloaded full public table, sink readiness
+       alternating between always and 60 to 95 %, no change rejected, and
+       the host images walked for 20,000 addresses afterwards
+   * - ``route_churn_long`` (``list_long.txt``)
+     - ``route_churn`` with 20,000 changes
+   * - ``level_unit_upper``, ``level_unit_route``, ``level_unit_level1``
+     - The level unit testbench at the parameters of level 3, the route level
+       and level 1
+   * - ``route_parity_errors``
+     - A stored bit flipped in the start bucket of a VRF at each level and in
+       a VRF entry. The keys of that VRF all end with ERROR, PARITY_COUNT
+       counts them, PARITY_WHERE keeps the first location while the bit is
+       set and takes each one alone after a clear, ``irq_o`` follows, and
+       the restored words answer again
+   * - ``route_parity_clear_race``
+     - The STATUS parity clear swept over 21 offsets across a second parity
+       error. A clear that executes in or before the error's cycle leaves the
+       bit set with the new location, a later one clears it
+   * - ``route_cmd_errors``
+     - Invalid opcodes with the command behind each discarded, range errors
+       of each bucket command and WRITE_VRF at each level, the last index
+       of each level taken, WRITE_VRF not valid at any index, DATA behind an
+       error discarded and the staging buffer emptied by the clear, a command
+       right behind the clearing write kept, a clear of clear bits flushing
+       nothing, and ``irq_o`` with its enables
+   * - ``route_form_errors``
+     - Each form rule broken at each level and rejected with nothing
+       written, and the edge cases accepted (P = 128 with the largest
+       payload, route-level defaults below P, an empty route bucket, any next
+       hop)
+   * - ``route_overflow_mid_data``
+     - FIFO overflow among a bucket's DATA words. Nothing behind the drop is
+       written, and the change sent again after the recovery takes effect
+   * - ``route_slot_back_to_back``
+     - A write and a read of its neighbour back to back, a read of the bucket
+       just written, and READ pairs of the route level with the VRF table in
+       both orders and with level 3
+   * - ``route_slot_marker_target``
+     - A VRF write or a bucket read at levels 1 to 3 followed at once by a
+       next-hop rewrite of a route bucket, with keys to that bucket between
+       the two slots
+   * - ``route_rl1_shared_child``
+     - The review's tree under full-rate keys to each branch, with the split
+       of the shared route bucket and the reuse of the freed bucket
+   * - ``route_link_before_child``
+     - A deliberately wrong host order, which the scoreboard must flag (see
+       `Deliberate test bugs`_)
+   * - ``route_write_meets_key``
+     - A route bucket rewritten in place six times and the VRF's tree
+       replaced four times, with keys to the same bucket in each cycle
+   * - ``route_axi_random``
+     - 300 rounds of register accesses under random valids and readies
+       (IRQ_ENABLE, unmapped, unaligned and read-only addresses, ID,
+       VERSION, CMD and DATA reads, FIFO_FREE and STATUS), then 200 writes
+       and 200 reads one per cycle, each answered two cycles after its
+       acceptance
+   * - ``route_reset_traffic``
+     - Three resets with keys, commands and reads in flight. No response for
+       a transfer taken before reset, ``key_ready_o`` and the AXI readies
+       rise together after the VRF clear, an ID read offered from the first
+       cycle is answered, the registers hold their reset values, and LOOKUPS
+       counts the keys after reset
+
+Requirements and their evidence
+-------------------------------
+
+Each target of the route plan is listed with the test or run that shows it
+and its figure. A target is met only where that run checks it in full.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Target
+     - Evidence and figure
+     - Status
+   * - Exactly 1.0 keys per cycle with no updates, sink always ready
+     - ``make test``, ``route_throughput``: 10,240 keys in 10,240 cycles
+     - Met
+   * - At least 0.98 keys per cycle with one slot command every 64 cycles
+       (bucket writes to every level, VRF writes and reads)
+     - ``make test``, ``route_throughput``: 12,600 keys in 12,800 cycles
+       (0.9844), exactly 200 slot cycles for 200 commands
+     - Met
+   * - Latency fixed at 32 cycles
+     - ``make test``: each key checked with the queue empty and the sink
+       ready got its result at 32 cycles, in all tests.
+       ``route_vrf_replace_full`` checked 204,481 keys
+     - Met
+   * - Every capacity shape loads and classifies with no key misrouted
+     - ``make test``, ``route_capacity_*``. The buckets per level are given
+       in the Capacity section of the *Route lookup interface
+       specification*. The public table fills 32.6, 66.2, 75.5 and 75.7 % of
+       the entries of the buckets it uses at levels 1, 2, 3 and the route
+       level
+     - Met. The public, data-centre and isolated shapes are preloaded at
+       full size and loaded through the window at smaller sizes
+   * - A change that cannot be placed is rejected and the tables stay as
+       they were
+     - ``make test``, ``route_capacity_reject``: a single host rejected at
+       19,921 routes with 20,480 of 20,480 route buckets in use, nothing
+       sent, no bucket taken, the route set unchanged and keys still
+       answered. ``route_basic`` does the same with a capped free list
+     - Met
+   * - 20,000 route changes on the full public table under full-rate keys
+       and random sink backpressure
+     - ``route_churn_long`` (outside CI): 5,519 announces, 7,964 withdrawals
+       and 6,517 next-hop changes, 335 route-level splits and 603 merges, no
+       rejection. Bucket writes per change mean 1.57, maximum 94. 3,599,708
+       keys checked, 1,641,783 of them at exactly 32 cycles, in 4.06 M
+       cycles and 1,401 s. ``route_churn`` in ``make test`` runs 300 changes
+       (mean 1.79, maximum 19, about 30 s)
+     - Met for answers, order, count and the switch once. Under
+       backpressure a stall is checked only on keys that met an empty queue
+       and a ready sink, and the link cycle is not checked (`Change
+       windows`_)
+   * - A VRF of 16,384 routes replaced under full-rate keys, old answers
+       before its VRF write and new after
+     - ``make test``, ``route_vrf_replace_full``: replaced and back, each
+       key checked against the link slot
+     - Met
+   * - 450 MHz at the slow corner at full size
+     - ``make synth-route``: worst slack +484.9 ps (`Synthesis`_)
+     - Met before placement with an ideal clock. Not laid out
+   * - Every unit through ``make pnr`` at reduced size
+     - Not run
+     - Not met
+
+Design review rows
+~~~~~~~~~~~~~~~~~~
+
+The route lookup rows of the *Design review* each have a test, and all of
+them pass in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - Row
+     - Fault in the plan
+     - Test
+   * - RL1
+     - An upper bucket's default shares a child across the tree, so a split
+       or reuse misroutes keys
+     - ``route_rl1_shared_child``, and ``route_form_errors`` for an upper
+       bucket without its default child
+   * - RL2
+     - Two slot commands in flight overwrite a slot register under its
+       marker, and reads complete out of order
+     - ``route_slot_back_to_back``, and the assertion in ``cay_route_level``
+       and ``cay_route_frontend`` that a slot register never changes under
+       its marker
+   * - RL3
+     - A dropped DATA word leaves a stale word in the staging buffer that the
+       form check cannot see
+     - ``route_overflow_mid_data``
+   * - RL4
+     - A fresh bucket image every 64 cycles cannot pass the command path
+     - ``route_throughput``, which counts slot commands
+   * - RL5
+     - A parity error that meets the clear of the parity bit keeps the old
+       location
+     - ``route_parity_clear_race``
+
+Protocol model counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make model`` runs the route update model of *Update protocol models*, Route
+update model. The two correct runs pass (``route`` with 73,001 states in 12 s,
+``route_two_vrfs`` with 96,957 states in 33 s), and each run with a rule
+broken ends in a counterexample. The whole ``make model``, classifier models
+included, took 4 min 46 s. Each counterexample has a directed test that
+sends its case to the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 24 32
+
+   * - Run
+     - States, time
+     - Rule broken
+     - Test
+   * - ``route_rl1_shared_child``
+     - 80,919, 13 s
+     - One parent per bucket
+     - ``route_rl1_shared_child``
+   * - ``route_slot_back_to_back``
+     - 926, under 1 s
+     - One slot command in flight
+     - ``route_slot_back_to_back``
+   * - ``route_link_before_child``
+     - 22,250, 2 s
+     - Children before the link
+     - ``route_link_before_child``, which sends the wrong order on purpose
+   * - ``route_slot_marker_target``
+     - 76,501, 18 s
+     - Only a marker admitted after the load takes the slot
+     - ``route_slot_marker_target``
+
+Formal proofs
+~~~~~~~~~~~~~
+
+``make formal`` runs the three route proofs of *Formal proofs*, Route lookup
+proofs, with abc pdr, unbounded. In the last run ``cay_route_window`` passed
+in 5 s, ``cay_route_engine`` in 12 s and ``cay_route_frontend`` in 1 s. The
+engine proof cuts the form check and the front-end proof cuts the VRF table
+RAM, so the form rules and the stored entries rest on the route tests.
+``route_formal_sim`` runs the same properties in simulation and passes in
+``make test``.
+
+Synthesis
+~~~~~~~~~
+
+``make synth-route`` synthesizes the whole route lookup at full size for
+ASAP7 and times it at the slow corner with a 2,222 ps clock, before placement
+and with an ideal clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 373,608, of which 78,916 flops and 25 clock gates
+   * - Macros
+     - 737: 720 ``fakeram7_256x256``, 16 ``fakeram7_64x256`` and one
+       ``fakeram7_2048x39``
+   * - Area
+     - 2.07 mm2, of which 2.01 mm2 macros
+   * - Worst slack, register to register
+     - +484.9 ps, from the engine's form check result to the route level's
+       slot clock gate
+   * - Worst slack, input to register
+     - +592.4 ps, from ``test_en_i`` to a slot clock gate
+   * - Worst slack, register to output
+     - +1,573.6 ps
+   * - Input to output
+     - No path
+   * - Level to macro pins
+     - +1,552.5, +1,565.8, +1,552.7 and +1,426.9 ps (levels 1, 2, 3 and the
+       route level)
+   * - Macro data out
+     - +1,985.7, +1,985.7, +1,953.5 and +1,868.2 ps
+   * - Engine to slot registers
+     - +756.2 ps
+   * - Window read multiplexer
+     - +1,421.1 ps
+
+No path from ``key_i`` or ``key_valid_i`` ends outside ``u_frontend``. Paths
+from ``result_ready_i`` end only inside ``u_result`` (result register
++1,520.8 ps, queue +1,387.2 ps), and no AXI input reaches past the window.
+The first run failed at -18,360 ps, because synthesis had merged the route
+level's address fan-out copies into one flop per bit that drove 648 macro
+pins. The levels now build per-row address copies. Level 3 and the route
+level each took one spare cycle for a further fan-out stage (one and two
+stages in all), and one spare cycle is left in the result unit.
+
+Deliberate test bugs
+--------------------
+
+``route_link_before_child`` is a deliberate wrong host order, and it sits in
+the product's test list on purpose. It writes the review's tree and leaves
+stale contents (::/0 to next hop 99) in the two free route buckets that the
+split will use. Then it sends the split with the link first, so the level-3
+rewrite that points at the new buckets goes ahead of the writes that fill
+them. Keys that cross the link before the new buckets are written read the
+stale ones and get an answer of neither route set. The test counts the
+errors that the scoreboard raises during the split, removes them from the
+error count, and fails if there were none. In the last ``make test`` the
+scoreboard flagged 17 keys. The test shows that the change windows catch a
+host order that breaks the rule of the specification, as the model's
+counterexample predicts. It does not exercise a fault of the design.
+
+Test bugs planted to check the testbench itself are applied to a copy of the
+tree, never as a switch in the testbench or the design. The mutants below
+are such faults in the RTL.
+
+What is not yet verified
+------------------------
+
+* No gate-level check of the route lookup has been made. ``make gate-reset``
+  and ``make gate-test`` cover the classifier's ``small`` build only.
+* No route unit has been through ``make pnr``, and the route plan's target of
+  every unit laid out at reduced size is not met. The timing above is before
+  placement.
+* No route test runs on the macro simulation models. The ``route_macros``
+  build is linted only, and the preload and the parity flips need the flop
+  models.
+* ``route_churn_long`` runs outside CI, and its figures are from one run.
+  CI runs the 300-change ``route_churn``.
+* The protocol model and the proofs leave out what their documents list
+  (*Update protocol models*, Route update model, and *Formal proofs*, Route
+  lookup proofs). Those parts rest on the simulation tests.
+
+Mutants and coverage
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/mutants/route_mutants.tsv`` holds 30 one-line RTL faults drawn over the
+five units (front end 5, level 4, result 4, engine 10 and window 7), half of
+them on control lines, each with the tests that must catch it. ``make
+mutants`` runs them after the classifier's mutants, each on a copy of the
+tree. Their results, and the coverage figures of the route tests, are given in
+the measured results of the README.
