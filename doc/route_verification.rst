@@ -616,9 +616,27 @@ scoreboard flagged 17 keys. The test shows that the change windows catch a
 host order that breaks the rule of the specification, as the model's
 counterexample predicts. It does not exercise a fault of the design.
 
-Test bugs planted to check the testbench itself are applied to a copy of the
-tree, never as a switch in the testbench or the design. The mutants below
-are such faults in the RTL.
+Test bugs planted to check the testbench itself were applied to a copy of the
+tree, never as a switch in the testbench or the design. These are deliberate
+test bugs, and each was caught:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug, in a copy
+     - Test
+     - Outcome
+   * - The host model sends a change's link write before the writes of the
+       new buckets
+     - ``route_churn_small``
+     - Failed: keys inside the change window got ERROR or answers of neither
+       route set
+   * - The host model encodes an entry's next hop wrongly
+     - ``route_basic``
+     - Failed: wrong next hop against the reference model
+
+The mutants of ``dv/mutants/route_mutants.tsv`` are one-line faults in the
+RTL, run by ``make mutants``.
 
 What is not yet verified
 ------------------------
