@@ -624,15 +624,12 @@ test bugs, and each was caught:
    :header-rows: 1
 
    * - Deliberate test bug, in a copy
-     - Test
-     - Outcome
+     - Outcome of the top-level route tests on that copy
    * - The host model sends a change's link write before the writes of the
        new buckets
-     - ``route_churn_small``
-     - Failed: keys inside the change window got ERROR or answers of neither
-       route set
+     - Failed at once: keys inside the change window got ERROR or answers of
+       neither route set
    * - The host model encodes an entry's next hop wrongly
-     - ``route_basic``
      - Failed: wrong next hop against the reference model
 
 The mutants of ``dv/mutants/route_mutants.tsv`` are one-line faults in the
