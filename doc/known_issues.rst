@@ -296,3 +296,74 @@ Test infrastructure
        (7 of 3,008 in ``make test``, six-core ``.ci/run`` of the current
        tree). ``+KEYS`` cuts the keys outside the updates, but the
        initial load and the two updates always take about 10,000 cycles.
+
+Route lookup
+------------
+
+The route lookup is under development and has no release. These items are
+open against its plan and specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Status and reason
+   * - Layout of the route units (``make pnr``)
+     - Not run. The plan's target of every unit through ``make pnr`` at
+       reduced size is not met, and ``syn/units.mk`` has no route sizes yet.
+       Timing is known only before placement (``make synth-route``, +484.9 ps
+       worst slack with an ideal clock and unbuffered nets).
+   * - Nets left to placement
+     - In ``make synth-route`` the slot data of the route level drives the
+       write data pins of all 80 rows (80 loads per bit, +1,426.9 ps before
+       buffering) and ``rst_ni`` has 15,435 loads. Both are left to buffering
+       after placement, which no run has done.
+   * - Gate-level checks
+     - Not run for the route lookup. ``make gate-reset`` and ``make
+       gate-test`` take the classifier's ``small`` build only.
+   * - Macro simulation models
+     - The ``route_macros`` build is linted but runs no test. The preload and
+       the parity injection write the flop models of ``cay_sram_array``, so
+       every route test runs on the flop models.
+   * - Host write orders
+     - The testbench's host model links every change with one write (new
+       buckets in free places, then one in-place write of the lowest common
+       upper bucket or the VRF entry). The specification's other order for a
+       short route above many buckets, each route-level bucket rewritten in
+       place in turn, is never driven, and the scoreboard's switch-once check
+       (no old answer after any new one) holds only for one link per
+       change. Such a change therefore needs free buckets for copies of every
+       affected bucket and its path.
+   * - Churn under backpressure
+     - With random sink backpressure the result queue is rarely empty, so
+       the exact 32-cycle latency is checked mostly in the phases with the
+       sink always ready, and the link cycle of a change is known exactly
+       only there. The 20,000-change run (``route_churn_long``) runs outside
+       CI, and its table shrank by 2,445 routes over the run, because an
+       announce of an existing route becomes a next-hop change.
+   * - Key source
+     - The key source never lowers ``key_valid_i`` without a handshake,
+       which the specification allows, and uses few VRFs outside the
+       capacity tests.
+   * - Reset tests
+     - ``route_reset_traffic`` resets three times from the test's own state,
+       not from random initial state, and ``route_formal_sim`` pulses reset
+       for one cycle in mid-traffic. Reset is the block's only clock domain.
+   * - Level unit testbench build
+     - ``cay_route_level_tb`` holds the level at the parameters of level 1,
+       level 3 and the route level, and its C++ takes about 5.5 minutes to
+       build (333 s in ``make test`` on a loaded machine).
+   * - Preload geometry
+     - The preload writes rows of 64 words (level 1) and 256 words (the
+       other levels) through the hierarchy of the flop models. A change of
+       the levels' row geometry must be followed by the preload.
+   * - FIFO order in the window proof
+     - ``cay_route_window.sby`` proves the command FIFO's count at depth 64,
+       not its order, which ``route_formal_sim`` checks in simulation and
+       ``cay_fifo.sby`` proves at depth 4 (formal document, route section).
+   * - Upper-level miss
+     - An upper-level bucket in which no entry matches ends the walk with
+       NO_ROUTE. The form check makes this unreachable through the engine, so
+       only a corrupted memory with correct parity could show it, and no
+       test does (cover point ``UpperMiss_C``).
