@@ -21,6 +21,11 @@ ROOT = run_tests.ROOT
 WORK = ROOT / "build" / "coverage"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 TARGET = 90.0
+# Blocks whose files are judged apart, by file name
+BLOCKS = {
+    "classifier": lambda name: not name.startswith("rtl/cay_route"),
+    "route": lambda name: name.startswith("rtl/cay_route"),
+}
 TOPS = run_tests.COVERAGE_TOPS
 
 say = run_tests.say
@@ -249,6 +254,17 @@ def main():
     say(f"{'total':32} {grand[1]:>5}/{grand[0]:<5} {line_total:5.1f}%"
         f" {grand[3]:>5}/{grand[2]:<5} {branch_total:5.1f}% {grand[4]:>8}")
 
+    # Total each block apart, the shared wrappers counting with the classifier
+    block_totals = {}
+    for block, test in BLOCKS.items():
+        row = [0, 0, 0, 0, 0]
+        for name in totals:
+            if test(name):
+                row = [a + b for a, b in zip(row, totals[name])]
+        block_totals[block] = row
+        say(f"{'total ' + block:32} {row[1]:>5}/{row[0]:<5} {percent(row[1], row[0]):5.1f}%"
+            f" {row[3]:>5}/{row[2]:<5} {percent(row[3], row[2]):5.1f}% {row[4]:>8}")
+
     # Record uncovered lines
     report = WORK / "uncovered.txt"
     report.write_text("".join(f"{name} {ranges(missed[name])}\n" for name in sorted(missed)))
@@ -276,12 +292,17 @@ def main():
         say(f"{cover[1]:28} {key[0] + ':' + str(key[1]):32} {covers[cover]:>10}{note}")
 
     # Judge
-    checks = [
-        (f"line coverage {line_total:.1f}% >= {TARGET:.0f}%", bool(grand[0]) and line_total >= TARGET),
-        (f"branch coverage {branch_total:.1f}% >= {TARGET:.0f}%",
-         bool(grand[2]) and branch_total >= TARGET),
-        (f"every cover point hit ({len(unhit)} not hit)", bool(covers) and not unhit),
-    ]
+    checks = []
+    for block, row in block_totals.items():
+        lines_hit = percent(row[1], row[0])
+        branches_hit = percent(row[3], row[2])
+        checks += [
+            (f"{block} line coverage {lines_hit:.1f}% >= {TARGET:.0f}%",
+             bool(row[0]) and lines_hit >= TARGET),
+            (f"{block} branch coverage {branches_hit:.1f}% >= {TARGET:.0f}%",
+             bool(row[2]) and branches_hit >= TARGET),
+        ]
+    checks.append((f"every cover point hit ({len(unhit)} not hit)", bool(covers) and not unhit))
     checks += [(f"could not run: {problem}", False) for problem in problems]
     say("")
     for text, ok in checks:
