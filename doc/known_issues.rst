@@ -34,7 +34,7 @@ Targets and checks
      - Passed by all nine units, the rule bank (8 of 128
        entries), the trie stage (64 words) and the trie result table (2,048
        of 16,384 entries) at reduced sizes. The rule bank was laid out
-       again on release 1.1. The other eight units were laid out on release
+       again on revision 1.1. The other eight units were laid out on release
        1.0 (see Layouts of release 1.0 below). The trie result table, the trie
        root and the resolve passed at their second attempts, the result
        table and the resolve with hold repaired at a 50 ps margin. The whole
@@ -61,7 +61,7 @@ Targets and checks
      - Passed on the ``small`` build only (one bank of 16 rules, 64 trie
        words per stage, 256 results, no source trie, ranges or counters).
        ``make gate-reset`` and ``make gate-test`` passed on the RTL of
-       release 1.0. Release 1.1 changes the clock gating of the rule entry,
+       release 1.0. Revision 1.1 changes the clock gating of the rule entry,
        and neither check was run on it.
        No netlist with the source trie, the ranges, the counters or the full
        sizes has been simulated. ``make gate-test`` runs one test,
@@ -154,7 +154,7 @@ Targets and checks
        ``PortRangeEn`` or ``CountersEn`` alone have their own targets
        (``make lint-no_counters elab-no_counters`` and the like), outside
        CI because each costs two to three minutes of CPU time. Each passed
-       once on the RTL of release 1.1. No test runs them.
+       once on the RTL of revision 1.1. No test runs them.
    * - Smallest build and the full suite
      - The smallest build runs 42 of the 45 default top-level tests. Only one
        of the four capacity shapes (``acl_capacity_min``, one host per /64)
@@ -183,8 +183,8 @@ Targets and checks
        and FIFO wrappers lack the ``_A`` and ``_C`` suffixes that the other
        modules use. The coverage report and the test plan name the cover
        points of the FIFO as they are, so they were left unchanged.
-   * - Full-size synthesis of release 1.1
-     - Not run. Release 1.1 adds a clock gate for the value and care flops
+   * - Full-size synthesis of revision 1.1
+     - Not run. Revision 1.1 adds a clock gate for the value and care flops
        of each rule entry (2,048 more at full size). ``make synth`` was last
        run on release 1.0, so its cell, clock gate and slack figures are
        those of 1.0. The rule bank, whose entry select drives the new

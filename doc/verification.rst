@@ -657,7 +657,7 @@ missing.
        and the matching ``elab-`` targets, outside ``make lint`` and ``make
        elab``
      - Partly met. Each single-option build passed lint and elaboration
-       once on the RTL of release 1.1. None is simulated (Known issues, Builds with
+       once on the RTL of revision 1.1. None is simulated (Known issues, Builds with
        one option left out)
    * - The smallest build runs the full suite
      - ``make test``, the ``_min`` tests
@@ -783,7 +783,7 @@ missing.
      - ``make mutants``
      - Met, 28 killed and 2 proved equivalent by eqy (M04, M21), none
        waived, 15 on control lines, on release 1.0. Of the four rows that
-       release 1.1 replaced, three were killed and M32 was proved
+       revision 1.1 replaced, three were killed and M32 was proved
        equivalent by eqy (Mutants)
    * - CI within half an hour
      - ``.ci/run``
@@ -1176,14 +1176,14 @@ follows read-back valid, and kills it. M12 left the table when the window's
 channels were registered, because its line was gone, and M31 was drawn in its
 place. M31 is caught by ``formal_sim``.
 
-Release 1.1 moved the slot decode of the units into ``slot_decode``, and the
+Revision 1.1 moved the slot decode of the units into ``slot_decode``, and the
 lines of M06, M09, M10 and M25 were gone, so those rows left the table. M32
 to M35 were drawn in their place from the control lines of the same units
 with the draw script's candidates and seed. M33, M34 and M35 were killed by
 their tests. The operator list turned M32's ``credit_q - 1'b1`` into
 ``credit_q - 2'b1``, which is the same value, and ``dv/mutants/eqy/M32.eqy``
 proves it equivalent. The other rows kept their text and follow their moved
-lines. Only the four new rows were run on release 1.1 (``make mutants
+lines. Only the four new rows were run on revision 1.1 (``make mutants
 MUTANT_ARGS="--ids M32 M33 M34 M35"``).
 
 Continuous integration
@@ -1787,7 +1787,7 @@ Results
 
 The figures below come from ``make synth`` on the default build of release
 1.0, with the slot registers in the units and the registered AXI channels of
-the register window. It was not run on release 1.1, which adds a clock gate
+the register window. It was not run on revision 1.1, which adds a clock gate
 to each rule entry.
 The whole target took 38 minutes on a machine shared with a layout run and the
 tests, and the top-level OpenSTA run about 3.4 GB.
@@ -2104,14 +2104,14 @@ The table gives the last run of each unit. Slacks are in ps (setup and hold
 at WC / BC), from the routed design where a run finished and otherwise after
 clock tree synthesis from ``cay_cts_corners.rpt``. Cells are counted after
 detailed placement. Run times are wall times on a shared machine. The rule
-bank was run on release 1.1 and the other units on release 1.0, each with 6
+bank was run on revision 1.1 and the other units on release 1.0, each with 6
 or 8 threads (``PNR_CORES``), most of them beside the tests and synthesis. The resolve's routing had the
 machine but for small unit test builds in scheduler groups at nice 19.
 ``syn/check_pnr.py`` was run again on the build folders of the seven units
 still on disk and printed PASS for each. The folders of the release 1.0
 rule bank and the trie stage were removed after their runs, so the trie
 stage's figures are those the check printed when it ran. The check printed
-PASS for the release 1.1 rule bank.
+PASS for the revision 1.1 rule bank.
 
 Linux gives each login session its own scheduler group (autogroup) and shares
 the cores between groups before ``nice`` counts. A layout started from one
@@ -2206,7 +2206,7 @@ of it before that setting.
      - 39.1 / 39.7 (routed)
      - 0
      - 0 violations after seven passes (6,871 after the first), 15,346
-       nets routed, passed on release 1.1 (``make pnr-cay_tcam_bank
+       nets routed, passed on revision 1.1 (``make pnr-cay_tcam_bank
        PNR_CORES=8 PNR_DIR=build/pnr``)
      - 88.5 min with 8 threads (detailed routing 65 min), 7.1 GB
    * - ``cay_resolve``
@@ -2226,11 +2226,11 @@ of it before that setting.
        66 min), 17.6 GB, after 49 min of synthesis and placement beside a CI
        run
 
-Release 1.1 changed the rule entry's clock gating, so the rule bank was laid
+Revision 1.1 changed the rule entry's clock gating, so the rule bank was laid
 out again. The other eight units were laid out on release 1.0, and their
-RTL changed in release 1.1 by names and by the shared slot decode only. Each
+RTL changed in revision 1.1 by names and by the shared slot decode only. Each
 was synthesized with ``make synth-unit UNIT=<unit> NPROC=2`` on a worktree of
-release 1.0 and on release 1.1, and the two were compared by cells, flops,
+release 1.0 and on revision 1.1, and the two were compared by cells, flops,
 clock gates, area and worst slack per path group. Where the two differ, the
 RTL of both releases was also checked for equivalence in Yosys
 (``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct``, ``equiv_status
@@ -2239,7 +2239,7 @@ macros as boxes. That check compares every flop's next state and every
 output, but not clock nets, which neither change touches. The rule bank was
 compared with the tree of its new layout, at the layout's 8 entries.
 
-.. list-table:: Release 1.1 against the netlists of the laid-out units
+.. list-table:: Revision 1.1 against the netlists of the laid-out units
    :header-rows: 1
 
    * - Unit
@@ -2293,14 +2293,14 @@ The shared slot decode is the same logic as the decode it replaced in each
 unit, and the names do not change logic, but synthesis maps a changed source
 text differently even when its logic is unchanged. The register window, for
 one, came out with 36 fewer cells until an address helper function and its
-extra net were removed again. Synthesized with the names of release 1.1 and
+extra net were removed again. Synthesized with the names of revision 1.1 and
 the slot decode of release 1.0, the range encoder and the trie result table
 gave the netlist statistics and slacks of release 1.0, so the names alone
 keep those netlists and the shared decode moves them. The units marked as
 mapped differently need a new layout before their 1.1 netlists are signed
 off.
 
-The logic that release 1.1 changed outside the laid-out units was checked
+The logic that revision 1.1 changed outside the laid-out units was checked
 with eqy at full size, each unit's children being boxes: the top level
 (``cay_acl``, 272 partitions) and the rule array (``cay_tcam_array``, 2,537
 partitions) passed. ``cay_label_trie`` itself is unchanged, and Yosys gives
@@ -2316,7 +2316,7 @@ Detailed routing memory follows die area more than cells. The router's region
 query holds the M1 and V1 shapes of the row power rails and their vias, which
 grow with the die. The rule bank on a 100 um die (24 %) held 1.0 million V1
 shapes for 14,438 cells. On its 74 um die it held 0.56 million for 15,877
-cells in release 1.1, peaked at 7.1 GB and finished. The 64-word trie stage on its 144 um
+cells in revision 1.1, peaked at 7.1 GB and finished. The 64-word trie stage on its 144 um
 die held 1.05 million V1 shapes and peaked at 10.3 GB, about what the
 256-word stage on its 230 x 206 um die had reached at 20 % of its first pass.
 The trie root on its 140 um die held 2.0 million V1 shapes for 42,226 cells

@@ -194,7 +194,7 @@ Figures from `make test` are printed by the named test in its log under
 | Tests | all pass | 102 passed, 0 failed (1,308 s on 6 cores in `.ci/run`) | `make test` |
 | Formal proofs | all pass | 6 of 6 unbounded proofs pass (512 s at `nice` 10 in `.ci/run`) | `make formal` |
 | Coverage of the top-level and wrappers tests | 90 % of lines and branches, every cover point | 100.0 % lines, 99.3 % branches, every cover point hit | `make coverage` after `make test` |
-| Mutants | every one killed, at most two waived | 28 killed, 2 proved equivalent by eqy (M04, M21), none waived, on release 1.0 (four rows replaced in 1.1, see Release 1.1) | `make mutants` |
+| Mutants | every one killed, at most two waived | 28 killed, 2 proved equivalent by eqy (M04, M21), none waived, on release 1.0 (four rows replaced in 1.1, see Revision 1.1) | `make mutants` |
 | AXI writes and reads per cycle, BREADY and RREADY high | one of each per cycle | 1.000 writes and 1.000 reads per cycle (64 of each in 64 cycles), each answered 2 cycles after acceptance | `make test`, `acl_axi_throughput` |
 | Synthesis, full size | 450 MHz at the slow corner | +482 ps worst slack before placement, met | `make synth` |
 | CI run time, 6 cores | about half an hour | 1,750 s, every step passed, with the machine to itself | `.ci/run` on a clean clone with an empty HOME |
@@ -216,7 +216,7 @@ Full-size synthesis (`make synth`, ORFS Yosys and OpenSTA for ASAP7 at the
 slow corner, before placement, ideal clock, 2,222 ps). Each group of tables
 holds its own clock-gated slot register, loaded by the update engine, so that
 no net of the top level other than the reset has more than 64 loads. These
-figures are from the RTL of release 1.0. Release 1.1 adds one clock gate to
+figures are from the RTL of release 1.0. Revision 1.1 adds one clock gate to
 each of the 2,048 rule entries, and `make synth` has not been run on it:
 
 | Figure | Value |
@@ -250,21 +250,21 @@ more edge (layout section of `doc/verification.rst`). The logic that the rule
 array and the label tries hold around their child units (slot register
 copies, key assembly, rule valid read select, read-back merge) and the top
 level are in no layout run and are timed only by `make synth`. All nine
-units passed. The rule bank was laid out on release 1.1 and the other eight
-on release 1.0 (Release 1.1 below says which of them 1.1 maps to the same
+units passed. The rule bank, the range encoder and the trie result table were
+laid out on revision 1.1 and the other six on release 1.0 (Revision 1.1 below says which of them 1.1 maps to the same
 netlist). Those runs had 6 or 8 threads, most of them beside tests and
 synthesis:
 
 | Unit | Size | Result | Measured by |
 |------|------|--------|-------------|
-| `cay_tcam_bank` | 8 of 128 entries, 553 pins, 74 um square die, 15,877 cells, 2,496 um2 at 48 % | passed on release 1.1: 15,346 nets routed, none unrouted, no overflow, 0 DRC after seven passes (6,871 after the first); setup +530.7 ps (WC), +587.9 ps (BC); hold +39.1 ps (WC), +39.7 ps (BC); recovery +1,631.0 ps and removal +36.3 ps (WC); 88.5 minutes with 8 threads (detailed routing 65 minutes) on a machine shared with tests, synthesis and other sessions, 7.1 GB | `make pnr-cay_tcam_bank PNR_CORES=8 PNR_DIR=build/pnr` |
+| `cay_tcam_bank` | 8 of 128 entries, 553 pins, 74 um square die, 15,877 cells, 2,496 um2 at 48 % | passed on revision 1.1: 15,346 nets routed, none unrouted, no overflow, 0 DRC after seven passes (6,871 after the first); setup +530.7 ps (WC), +587.9 ps (BC); hold +39.1 ps (WC), +39.7 ps (BC); recovery +1,631.0 ps and removal +36.3 ps (WC); 88.5 minutes with 8 threads (detailed routing 65 minutes) on a machine shared with tests, synthesis and other sessions, 7.1 GB | `make pnr-cay_tcam_bank PNR_CORES=8 PNR_DIR=build/pnr` |
 | `cay_trie_stage` | 64 words, 2,601 pins, 4 macros, 144 um square die, 17,201 cells, 7,871 um2 at 39 % | passed: 16,371 nets routed, none unrouted, no overflow, 0 DRC; setup +313.2 ps (WC), +1,135.3 ps (BC); hold +34.8 ps (WC), +23.8 ps (BC); recovery +1,597.9 ps and removal +69.2 ps (WC); 88 minutes with 8 threads on a shared machine, 10.3 GB | `make pnr-cay_trie_stage PNR_CORES=8` |
 | `cay_reg_window` | full size with the registered AXI channels, 1,213 pins, 22,610 cells, 3,033 um2 at 48 % | passed: 22,504 nets routed, none unrouted, no overflow, 0 DRC; setup +983.4 ps (WC), +1,438.2 ps (BC); hold +52.2 ps (WC), +34.3 ps (BC); recovery +1,186.4 ps and removal +33.3 ps (WC); 72 minutes, 8.3 GB | `make pnr-cay_reg_window PNR_CORES=8` |
-| `cay_port_range` | full size, 147 pins, 11,596 cells, 1,350 um2 at 48 % | passed: 11,033 nets routed, none unrouted, no overflow, 0 DRC; setup +611.2 ps (WC), +635.8 ps (BC); hold +39.2 ps (WC), +30.3 ps (BC); recovery +1,194.7 ps and removal +47.5 ps (WC); 34 minutes, 5.2 GB | `make pnr-cay_port_range PNR_CORES=8` |
+| `cay_port_range` | full size, 147 pins, 11,686 cells, 1,364 um2 at 48 % | passed on revision 1.1: 11,115 nets routed, none unrouted, no overflow, 0 DRC; setup +618.3 ps (WC), +637.9 ps (BC); hold +32.8 ps (WC), +30.4 ps (BC); recovery +1,185.3 ps and removal +60.5 ps (WC); 14.8 minutes with 8 threads beside tests and mutants, 7.4 GB | `make pnr-cay_port_range PNR_CORES=8 PNR_DIR=build/pnr` |
 | `cay_key_frontend` | full size, 875 pins, 30,090 cells, 4,127 um2 at 51 % | passed: 29,033 nets routed, none unrouted, no overflow, 0 DRC; setup +625.0 ps (WC), +642.9 ps (BC); hold +27.2 ps (WC), +18.3 ps (BC); recovery +1,069.9 ps and removal +21.4 ps (WC); 72 minutes, 10.1 GB | `make pnr-cay_key_frontend PNR_CORES=8` |
 | `cay_update_engine` | full size, 1,125 pins, 68 um die (set by the pins), 8,481 cells, 956 um2 at 22 % | passed: 7,745 nets routed, none unrouted, no overflow, 0 DRC; setup +853.5 ps (WC), +1,125.2 ps (BC); hold +50.1 ps (WC), +46.9 ps (BC); recovery +1,241.9 ps and removal +39.4 ps (WC); 25 minutes, 5.0 GB | `make pnr-cay_update_engine PNR_CORES=8` |
 | `cay_trie_root` | full size, 2,504 pins, 140 um square die (set by the pins), 42,226 cells, 4,704 um2 at 25 % | passed at the second attempt: 40,915 nets routed, none unrouted, no overflow, 0 DRC after seven passes (10,025 after the first); setup +484.7 ps (WC), +889.6 ps (BC); hold +26.2 ps (WC), +30.2 ps (BC); recovery +1,126.4 ps and removal +46.2 ps (WC); 149 minutes with 6 threads, detailed routing 96 minutes, 15.3 GB. The first attempt, beside a two-core CI run, was stopped at 80 % of the first detailed routing pass | `make pnr-cay_trie_root PNR_CORES=6` |
-| `cay_trie_result` | 2,048 of 16,384 entries, 236 pins, 2 macros, 92 x 192 um die, 5,088 cells, 6,997 um2 at 41 % | passed at the second attempt, with hold repaired at a 50 ps margin: 1,233 nets routed, none unrouted, no overflow, 0 DRC; setup +882.6 ps (WC), +1,330.8 ps (BC); hold +37.2 ps (WC), +23.9 ps (BC); recovery +1,619.0 ps and removal +75.9 ps (WC); 17 minutes with 6 threads beside another layout, 3.8 GB. The first attempt, with no margin, missed hold by 28.9 ps (WC) and 8.0 ps (BC) from the slot data inputs to the macro write data pins | `make pnr-cay_trie_result PNR_CORES=6` |
+| `cay_trie_result` | 2,048 of 16,384 entries, 236 pins, 2 macros, 92 x 192 um die, 5,123 cells, 6,999 um2 at 41 % | passed on revision 1.1, with hold repaired at the 50 ps margin of `syn/units.mk`: 1,268 nets routed, none unrouted, no overflow, 0 DRC; setup +897.7 ps (WC), +1,341.1 ps (BC); hold +35.1 ps (WC), +23.7 ps (BC); recovery +1,619.7 ps and removal +74.7 ps (WC); 5.5 minutes with 8 threads beside tests and mutants, 4.1 GB. On release 1.0 it passed at the second attempt; the first, with no margin, missed hold by 28.9 ps (WC) and 8.0 ps (BC) from the slot data inputs to the macro write data pins | `make pnr-cay_trie_result PNR_CORES=8 PNR_DIR=build/pnr` |
 | `cay_resolve` | full size, 2,323 pins, 18 macros placed by `syn/macro_resolve.tcl`, 200 x 192 um die, 53,449 cells, 17,576 um2 at 47 % with the macros | passed at the second attempt, with hold repaired at a 50 ps margin: 49,729 nets routed, none unrouted, no overflow, 0 DRC after seven passes (11,137 after the first); setup +516.4 ps (WC), +592.0 ps (BC); hold +71.1 ps (WC), +33.6 ps (BC); recovery +1,054.3 ps and removal +91.5 ps (WC); clock tree synthesis to the end in 84 minutes with 6 threads (detailed routing 66 minutes), 17.6 GB, on the placement of the first attempt (49 minutes beside a CI run). The first attempt routed with 0 DRC but missed hold at BC by 5.4 ps from the counter flops to a register file's write data pins | `make pnr-cay_resolve PNR_CORES=6` |
 
 Gate level, on the netlist of the `small` build (one bank of 16 rules, 64 trie
@@ -277,10 +277,14 @@ is in the gate-level section of `doc/verification.rst`:
 | Reset from X in Icarus with the ASAP7 cell models, release 1.0 RTL | passed: every control output known in reset and in the 400 cycles after it, `key_ready_o` rising 2 cycles after reset | `make gate-reset` |
 | `small_classify` under Verilator, each cell replaced by its Liberty function, release 1.0 RTL | passed: 3,008 results with 1,792 hits and no mismatch, 7 of them checked at exactly 44 cycles, in 165 s after a build of 2 hours 6 minutes beside a layout run | `make gate-test` |
 
-## Release 1.1
+## Revision 1.1
 
-This is release 1.1, a revision of release 1.0 with the same ports,
-registers, slot timing and 44-cycle latency. The VERSION register still
+Revision 1.1 revises release 1.0 with the same ports, registers, slot timing
+and 44-cycle latency. It is not a release yet: a release passes `make pnr` on
+its own netlists, and four of the units that 1.1 maps differently from 1.0
+(`cay_key_frontend`, `cay_resolve`, `cay_trie_root` and `cay_trie_stage`)
+have not been laid out again (see the layout table above and
+`doc/known_issues.rst`). The VERSION register still
 reads 0x00010000, so that the register window keeps the netlist of its
 layout. The revision makes these changes:
 
