@@ -196,8 +196,8 @@ if {$top eq "cay_acl"} {
   # Flop to flop, leaving out the clock gate latches, which have half a cycle
   set flops [all_registers -edge_triggered]
   named_path "flop to flop" $flops $flops
-  named_path "engine to slot registers" [get_cells -hierarchical -quiet u_engine/* \
-                                           -filter "is_hierarchical == 0"] $clocked
+  named_path "engine to slot registers" [concat [leaf_cells u_engine/*] [leaf_cells u_engine/*/*]] \
+    $clocked
   named_path "window read mux" $clocked [leaf_cells u_window/*]
 } elseif {$top eq "cay_tcam_bank"} {
   set entries [leaf_cells gen_entry*/*]

@@ -32,7 +32,7 @@ REQUIRED = {
                 "root epoch select", "counter bypass", "window read mux", "stage operand load",
                 "stage bank encode", "stage cross encode"],
     BANK: ["group reg2reg", "stage compare", "stage entry write"],
-    "cay_route": ["group reg2reg", "engine to slot registers", "window read mux"],
+    "cay_route": ["group reg2reg", "flop to flop", "engine to slot registers", "window read mux"],
 }
 OPTIONAL = {"group in2out", "group in2reg", "group reg2out"}
 # Labels that must be printed and must find no path
