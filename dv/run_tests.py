@@ -47,7 +47,7 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 # Testbenches whose C++ takes minutes, started first and given more cores,
 # and the time expected for any other build
-HEAVY_TOPS = {"cay_acl_tb", "cay_route_tb"}
+HEAVY_TOPS = {"cay_acl_tb", "cay_route_tb", "cay_route_level_tb"}
 UNIT_BUILD_TIME = 120
 
 # Leave out Verilator's gate optimization for the top-level testbench. Its
