@@ -42,7 +42,7 @@ MACRO_BUILDS = {"macros", "route_macros"}
 # The top-level testbench is built once per build with line and cover point
 # counters, so that its tests also give the coverage figures. The wrappers
 # testbench adds the directed FIFO cases that the top cannot reach.
-COVERAGE_TOPS = {"cay_acl_tb", "cay_wrappers_tb", "cay_route_tb"}
+COVERAGE_TOPS = {"cay_acl_tb", "cay_wrappers_tb", "cay_route_tb", "cay_route_formal_sim_tb"}
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 # Testbenches whose C++ takes minutes, started first and given more cores,
