@@ -36,7 +36,7 @@ BLOCK_UNITS["route"] = {
     "engine": (["cay_route_engine.sv", "cay_route_form_check.sv"],
                "route_cmd_errors+route_form_errors+route_readback+route_overflow_mid_data"),
     "window": (["cay_route_window.sv"],
-               "route_axi_random+route_cmd_errors+route_parity_clear_race+route_readback"),
+               "route_axi_random+route_cmd_errors+route_parity_clear_race+route_readback+route_reset_traffic"),
 }
 
 # Fault operators, tried in this order on a drawn line
