@@ -586,8 +586,11 @@ and with an ideal clock.
        route level)
    * - Macro data out
      - +1,985.7, +1,985.7, +1,953.5 and +1,868.2 ps
-   * - Engine to slot registers
-     - +756.2 ps
+   * - Flop to flop, clock gate latches left out
+     - +1,176.5 ps with 1,011.6 ps of logic, from the engine's form check
+       result through the pop to the window's command FIFO count
+   * - Engine to slot registers, form checks included
+     - +484.9 ps (the worst path above)
    * - Window read multiplexer
      - +1,421.1 ps
 

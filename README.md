@@ -118,7 +118,7 @@ in its log under `build/test/logs/`. Targets are the route plan's:
 | Capacity shapes, full size | every shape loads and classifies | public table 262,144 + 16,368 routes, data-centre hosts 133,120, isolated hosts 16,384, nesting 257: all classify with no key misrouted (the three large shapes preloaded through the memory hierarchy, each beside a window-loaded test of the same shape at a smaller size) | `make test`, `route_capacity_*` |
 | Route churn, 20,000 changes on the full public table, full-rate keys, random sink backpressure | no key misrouted, lost, duplicated, reordered or stalled beyond its slot, each address switches once | met: 3,599,708 keys checked; bucket writes per change mean 1.57, maximum 94 (335 splits, 603 merges) | `python3 dv/run_tests.py --test-list dv/tests/list_long.txt route_churn_long` (outside CI; `route_churn` runs 300 changes in CI) |
 | VRF of 16,384 routes replaced under full-rate keys | old answers before the VRF write, new after, exactly | met, twice, checked against the link slot | `make test`, `route_vrf_replace_full` |
-| Full-size timing, before placement | 450 MHz at the slow corner | +484.9 ps worst slack (373,608 cells, 78,916 flops, 737 macros) | `make synth-route` |
+| Full-size timing, before placement | 450 MHz at the slow corner | met: +484.9 ps worst slack (engine to a slot register's clock gate), +1,176.5 ps worst flop to flop (1,011.6 ps of logic); 373,608 cells, 78,916 flops, 737 macros | `make synth-route` |
 | Update protocol model | correct runs pass, faulty variants give counterexamples | 2 correct runs pass (up to 96,957 states), 4 faulty variants each give a counterexample | `make model` |
 | Formal proofs | all pass | 3 of 3 unbounded proofs pass (window, engine, front end) | `make formal` |
 
