@@ -33,9 +33,10 @@ Targets and checks
    * - Layout (``make pnr``)
      - Passed by all nine units, the rule bank (8 of 128
        entries), the trie stage (64 words) and the trie result table (2,048
-       of 16,384 entries) at reduced sizes. The rule bank was laid out
-       again on revision 1.1. The other eight units were laid out on release
-       1.0 (see Layouts of release 1.0 below). The trie result table, the trie
+       of 16,384 entries) at reduced sizes. The rule bank, the range encoder
+       and the trie result table were laid out again on revision 1.1. The
+       other six units were laid out on release 1.0 (see Layouts of release
+       1.0 below). The trie result table, the trie
        root and the resolve passed at their second attempts, the result
        table and the resolve with hold repaired at a 50 ps margin. The whole
        block is not laid out (see Logic in no layout run). Figures are in
@@ -166,18 +167,20 @@ Targets and checks
        keys, but no top-level test rewrites a trie word or a root that keys
        are reading.
    * - Layouts of release 1.0
-     - ``cay_key_frontend``, ``cay_port_range``, ``cay_resolve``,
-       ``cay_trie_root``, ``cay_trie_stage`` and ``cay_trie_result`` are
-       laid out on their release 1.0 netlists only. Their 1.1 RTL is
-       logically equivalent to 1.0 by a Yosys equivalence check, but ``make
-       synth-unit`` maps the shared slot decode to 79 to 187 cells more or
-       fewer and moves their worst slacks by up to 91 ps (verification
-       guide, section Layout). Each needs a new layout before its 1.1
-       netlist is signed off. The names alone, without the shared decode,
-       gave the 1.0 netlist statistics and slacks for the range encoder and
-       the trie result table. ``cay_update_engine`` and ``cay_reg_window``
-       synthesize to the same netlist statistics and slacks as their
-       layouts.
+     - ``cay_key_frontend``, ``cay_resolve``, ``cay_trie_root`` and
+       ``cay_trie_stage`` are laid out on their release 1.0 netlists only.
+       Their 1.1 RTL is logically equivalent to 1.0 by a Yosys equivalence
+       check, but ``make synth-unit`` maps the shared slot decode to 79 to
+       187 cells more or fewer and moves their worst slacks by up to 91 ps
+       (verification guide, section Layout). Each needs a new layout before
+       its 1.1 netlist is signed off, which is why 1.1 is a revision and not
+       a release. ``cay_port_range`` and ``cay_trie_result``, which 1.1 also
+       maps differently, passed ``make pnr`` again on 1.1. The 1.1 run of
+       ``cay_key_frontend`` was stopped by the kernel's out-of-memory killer
+       at 30 % of the first detailed routing pass (7.5 GB), beside test
+       builds and mutants, so it is no result of the layout.
+       ``cay_update_engine`` and ``cay_reg_window`` synthesize to the same
+       netlist statistics and slacks as their layouts.
    * - Assertion labels of the wrappers and the FIFO
      - The assertions and cover points of the SRAM, clock gate, delay line
        and FIFO wrappers lack the ``_A`` and ``_C`` suffixes that the other

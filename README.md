@@ -310,7 +310,7 @@ Each check of the revision, with the command that measured it:
 | Value and care flops clocked only on field writes | 135 clock edges in `match_unit`, each for a field write to its entry, none on a RULE_VALID write or a retire copy; a copy of the tree with the 1.0 gating failed all three match tests | `make test` (`match_unit`, `match_unit_min`, `match_unit_counter_carry`) |
 | Rule bank layout | passed, 15,346 nets routed, 0 DRC; setup +530.7 ps (WC) and +587.9 ps (BC), hold +39.1 ps (WC) and +39.7 ps (BC), recovery +1,631.0 ps and removal +36.3 ps (WC); 88.5 minutes, 7.1 GB (table above) | `make pnr-cay_tcam_bank PNR_CORES=8`, then `python3 syn/check_pnr.py build/pnr/cay_tcam_bank` |
 | Laid-out units with the same netlist as their layout | `cay_update_engine` and `cay_reg_window` against release 1.0, and the rule bank against the tree of its new layout: equal cells, flops, clock gates, area and worst slack per path group | `make synth-unit UNIT=<unit> NPROC=2` on both trees |
-| Laid-out units mapped differently | `cay_key_frontend`, `cay_port_range`, `cay_resolve`, `cay_trie_root`, `cay_trie_stage` and `cay_trie_result`: logic equivalent to 1.0, but synthesis maps the shared slot decode to a different netlist, so their 1.0 layouts no longer match | `make synth-unit UNIT=<unit> NPROC=2` on both trees, and a Yosys equivalence check run by hand (layout section of `doc/verification.rst`) |
+| Laid-out units mapped differently | `cay_key_frontend`, `cay_port_range`, `cay_resolve`, `cay_trie_root`, `cay_trie_stage` and `cay_trie_result`: logic equivalent to 1.0, but synthesis maps the shared slot decode to a different netlist, so their 1.0 layouts no longer match. `cay_port_range` and `cay_trie_result` passed `make pnr` again on 1.1 (layout table above); the other four are not laid out on 1.1 | `make synth-unit UNIT=<unit> NPROC=2` on both trees, and a Yosys equivalence check run by hand (layout section of `doc/verification.rst`) |
 | Top level and rule array | equivalent to 1.0 at full size, children as boxes | eqy, run by hand (no make target) |
 | Tests | 49 of the 102 tests run, all passed: the 14 unit tests and 35 top-level tests (17 default, their 17 smallest-build variants and `acl_small_classify`) | `make test` tests, run by name with `python3 dv/run_tests.py --jobs 3` |
 | Lint and elaboration | passed, 4,136 latches, all in `cay_clock_gate` | `make -j2 lint`, `make -j2 elab` |
