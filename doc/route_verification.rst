@@ -662,5 +662,18 @@ Mutants and coverage
 five units (front end 5, level 4, result 4, engine 10 and window 7), half of
 them on control lines, each with the tests that must catch it. ``make
 mutants`` runs them after the classifier's mutants, each on a copy of the
-tree. Their results, and the coverage figures of the route tests, are given in
-the measured results of the README.
+tree. A row names several tests joined by ``+``, and the mutant is killed
+when any of them fails. In the first run of the table (``python3
+dv/mutants/run.py --table dv/mutants/route_mutants.tsv``, the same run that
+``make mutants`` makes), 27 were killed and three survived. R27 (the reset
+value of read-back valid) and R28 (the LOOKUPS read) then got
+``route_reset_traffic``, which reads ENGINE and LOOKUPS after reset, and both
+were killed. R12 (the reset value of the front end's marker flop) is waived
+in ``dv/mutants/waivers.tsv``: it makes one slot marker in the first cycle
+after reset, when no slot register is pending, so no port can show it.
+
+``make coverage`` judges the route lookup's files apart from the
+classifier's, at the same 90 % of lines and branches, from the data of the
+``cay_route_tb`` and ``cay_route_formal_sim_tb`` tests. The cover point
+``UpperMiss_C`` is excluded in ``dv/coverage/exclusions.txt`` with its
+reason. The figures of the last run are in the README's measured results.
