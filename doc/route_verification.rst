@@ -309,6 +309,12 @@ list line.
        cycles in rotation over bucket writes to all four levels, VRF writes,
        READ_BUCKET and READ_VRF. Each cycle takes a key or is a slot, and
        the slot cycles equal the commands
+   * - ``route_sink_stall``
+     - The sink held low three times (300, 777 and 413 cycles) against a
+       key in every cycle: exactly 64 keys accepted, ``key_ready_o`` low
+       after the last credit, a READ_VRF completing during the stall, then
+       every result in key order and keys at exactly 32 cycles once the
+       queue has drained
    * - ``route_readback``
      - READ_BUCKET of each start bucket and up to six buckets per level
        against the images written, parity included, and READ_VRF of VRFs 0
