@@ -257,7 +257,7 @@ synthesis:
 
 | Unit | Size | Result | Measured by |
 |------|------|--------|-------------|
-| `cay_tcam_bank` | 8 of 128 entries, 553 pins, 74 um square die, 15,877 cells, 2,496 um2 at 48 % | passed on revision 1.1: 15,346 nets routed, none unrouted, no overflow, 0 DRC after seven passes (6,871 after the first); setup +530.7 ps (WC), +587.9 ps (BC); hold +39.1 ps (WC), +39.7 ps (BC); recovery +1,631.0 ps and removal +36.3 ps (WC); 88.5 minutes with 8 threads (detailed routing 65 minutes) on a machine shared with tests, synthesis and other sessions, 7.1 GB | `make pnr-cay_tcam_bank PNR_CORES=8 PNR_DIR=build/pnr` |
+| `cay_tcam_bank` | 8 of 128 entries, 553 pins, 74 um square die, 15,877 cells, 2,496 um2 at 48 % | passed on revision 1.1: 15,346 nets routed, none unrouted, no overflow, 0 DRC after seven passes (6,871 after the first); setup +530.7 ps (WC), +587.9 ps (BC); hold +39.1 ps (WC), +39.7 ps (BC); recovery +1,631.0 ps and removal +36.3 ps (WC); 88.5 minutes with 8 threads (detailed routing 65 minutes) on a machine shared with tests, synthesis and other jobs, 7.1 GB | `make pnr-cay_tcam_bank PNR_CORES=8 PNR_DIR=build/pnr` |
 | `cay_trie_stage` | 64 words, 2,601 pins, 4 macros, 144 um square die, 17,201 cells, 7,871 um2 at 39 % | passed: 16,371 nets routed, none unrouted, no overflow, 0 DRC; setup +313.2 ps (WC), +1,135.3 ps (BC); hold +34.8 ps (WC), +23.8 ps (BC); recovery +1,597.9 ps and removal +69.2 ps (WC); 88 minutes with 8 threads on a shared machine, 10.3 GB | `make pnr-cay_trie_stage PNR_CORES=8` |
 | `cay_reg_window` | full size with the registered AXI channels, 1,213 pins, 22,610 cells, 3,033 um2 at 48 % | passed: 22,504 nets routed, none unrouted, no overflow, 0 DRC; setup +983.4 ps (WC), +1,438.2 ps (BC); hold +52.2 ps (WC), +34.3 ps (BC); recovery +1,186.4 ps and removal +33.3 ps (WC); 72 minutes, 8.3 GB | `make pnr-cay_reg_window PNR_CORES=8` |
 | `cay_port_range` | full size, 147 pins, 11,686 cells, 1,364 um2 at 48 % | passed on revision 1.1: 11,115 nets routed, none unrouted, no overflow, 0 DRC; setup +618.3 ps (WC), +637.9 ps (BC); hold +32.8 ps (WC), +30.4 ps (BC); recovery +1,185.3 ps and removal +60.5 ps (WC); 14.8 minutes with 8 threads beside tests and mutants, 7.4 GB | `make pnr-cay_port_range PNR_CORES=8 PNR_DIR=build/pnr` |
