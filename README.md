@@ -121,6 +121,8 @@ in its log under `build/test/logs/`. Targets are the route plan's:
 | Full-size timing, before placement | 450 MHz at the slow corner | met: +484.9 ps worst slack (engine to a slot register's clock gate), +1,176.5 ps worst flop to flop (1,011.6 ps of logic); 373,608 cells, 78,916 flops, 737 macros | `make synth-route` |
 | Update protocol model | correct runs pass, faulty variants give counterexamples | 2 correct runs pass (up to 96,957 states), 4 faulty variants each give a counterexample | `make model` |
 | Formal proofs | all pass | 3 of 3 unbounded proofs pass (window, engine, front end) | `make formal` |
+| Coverage of the route lookup's files | 90 % of lines and branches, every cover point | 94.4 % lines (272 of 288), 100.0 % branches (194 of 194), every cover point hit but `UpperMiss_C`, excluded because the form check makes it unreachable | `make coverage` after `make test`, in `.ci/run` |
+| Mutants of the route lookup | every one killed, at most two waived | 29 of 30 killed, R12 waived (a marker flop's reset value that no port can show) | `make mutants`, in `.ci/run` |
 
 Not yet run for the route lookup: `make pnr` of its units, gate-level checks,
 and a layout of any kind. The known issues list the rest.
@@ -191,13 +193,13 @@ Figures from `make test` are printed by the named test in its log under
 | Re-encode of 1,000 prefixes on a trie filled to 8,192 | no key lost, stalled or misclassified | 103,883 keys in 106,190 cycles with 2,307 slots, none misclassified | `make test`, `acl_reencode_full` |
 | Rule modifications and moves at 2,040 of 2,048 rules | no key misclassified | 72 modified, 110 moved, 18 rejected before writing (no free index keeps the order) | `make test`, `acl_rule_churn` |
 | Encoder example, maximum label length (basic, exclusive, adaptive) | 7, 6, 4 | 7, 6, 4 | `make test`, `host_model` |
-| Tests | all pass | 102 passed, 0 failed (1,308 s on 6 cores in `.ci/run`) | `make test` |
-| Formal proofs | all pass | 6 of 6 unbounded proofs pass (512 s at `nice` 10 in `.ci/run`) | `make formal` |
-| Coverage of the top-level and wrappers tests | 90 % of lines and branches, every cover point | 100.0 % lines, 99.3 % branches, every cover point hit | `make coverage` after `make test` |
-| Mutants | every one killed, at most two waived | 28 killed, 2 proved equivalent by eqy (M04, M21), none waived, on release 1.0 (four rows replaced in 1.1, see Revision 1.1) | `make mutants` |
+| Tests, both blocks | all pass | 139 passed, 0 failed: the classifier's 102 and the route lookup's 37 (682 s on 8 cores in `.ci/run`, revision 1.1) | `make test` |
+| Formal proofs, both blocks | all pass | 9 of 9 unbounded proofs pass: the classifier's 6 and the route lookup's 3 (68 s at `nice` 10 in `.ci/run`, revision 1.1) | `make formal` |
+| Coverage of the top-level, wrappers and formal simulation tests | 90 % of lines and branches per block, every cover point | classifier 100.0 % lines and 98.9 % branches, route lookup 94.4 % lines and 100.0 % branches, every cover point hit but one excluded with its reason (`.ci/run`, revision 1.1) | `make coverage` after `make test` |
+| Mutants, classifier | every one killed, at most two waived | 27 killed, 3 proved equivalent by eqy (M04, M21, M32), none waived (`.ci/run`, revision 1.1) | `make mutants` |
 | AXI writes and reads per cycle, BREADY and RREADY high | one of each per cycle | 1.000 writes and 1.000 reads per cycle (64 of each in 64 cycles), each answered 2 cycles after acceptance | `make test`, `acl_axi_throughput` |
 | Synthesis, full size | 450 MHz at the slow corner | +482 ps worst slack before placement, met | `make synth` |
-| CI run time, 6 cores | about half an hour | 1,750 s, every step passed, with the machine to itself | `.ci/run` on a clean clone with an empty HOME |
+| CI run time, 8 cores, both blocks | about half an hour | 1,568 s, every step passed (lint 166 s, test 682 s, elab 333 s, coverage 1 s, formal 68 s, mutants 1,001 s), beside no other job | `.ci/run` on a clean clone with an empty HOME |
 | CI run time, 2 cores | about half an hour | missed: stopped after 96 minutes in `make test` with 19 of 89 tests passed and none failed, beside layouts on the other cores; 5,645 s in the last complete run, before the shared builds | `.ci/run` under `taskset -c 0,1` |
 
 Trie words used per stage (stages 1 to 15) by the four 8,192-prefix capacity
