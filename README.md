@@ -314,15 +314,16 @@ Each check of the revision, with the command that measured it:
 | Laid-out units with the same netlist as their layout | `cay_update_engine` and `cay_reg_window` against release 1.0, and the rule bank against the tree of its new layout: equal cells, flops, clock gates, area and worst slack per path group | `make synth-unit UNIT=<unit> NPROC=2` on both trees |
 | Laid-out units mapped differently | `cay_key_frontend`, `cay_port_range`, `cay_resolve`, `cay_trie_root`, `cay_trie_stage` and `cay_trie_result`: logic equivalent to 1.0, but synthesis maps the shared slot decode to a different netlist, so their 1.0 layouts no longer match. `cay_port_range` and `cay_trie_result` passed `make pnr` again on 1.1 (layout table above); the other four are not laid out on 1.1 | `make synth-unit UNIT=<unit> NPROC=2` on both trees, and a Yosys equivalence check run by hand (layout section of `doc/verification.rst`) |
 | Top level and rule array | equivalent to 1.0 at full size, children as boxes | eqy, run by hand (no make target) |
-| Tests | 49 of the 102 tests run, all passed: the 14 unit tests and 35 top-level tests (17 default, their 17 smallest-build variants and `acl_small_classify`) | `make test` tests, run by name with `python3 dv/run_tests.py --jobs 3` |
+| Tests | all 102 classifier tests passed, beside the route lookup's 37 | `make test` in `.ci/run` on a clean clone |
 | Lint and elaboration | passed, 4,136 latches, all in `cay_clock_gate` | `make -j2 lint`, `make -j2 elab` |
-| Formal proofs | 6 of 6 unbounded proofs pass (964 s beside other work) | `make formal` with `FORMAL_JOBS=2` |
+| Formal proofs | 6 of 6 classifier proofs pass, beside the route lookup's 3 | `make formal` in `.ci/run` |
 | Known issues hold no data corruption, hang or missing feature | none listed; the deviations and missed targets that remain are listed in `doc/known_issues.rst` | `doc/known_issues.rst` |
 | Mutants | M06, M09, M10 and M25 left the table because the slot decode removed their lines, and M32 to M35 were drawn in their place from the control lines of the same units. M33, M34 and M35 were killed and M32 (`- 2'b1` for `- 1'b1`, the same value) was proved equivalent by eqy. The other 26 rows follow their moved lines and were not run again | `make mutants MUTANT_ARGS="--ids M32 M33 M34 M35"` |
 
-The revision was not run through `make synth`, `make gate-reset`, `make
-gate-test`, `make coverage`, the whole `make test` or `.ci/run`. The figures
-of those targets above are those of release 1.0.
+The revision passed `.ci/run` on a clean clone (lint, test, elab, coverage,
+formal and mutants, figures in Measured results above). It was not run
+through `make synth`, `make gate-reset` or `make gate-test`, whose figures
+above are those of release 1.0.
 
 The release carries deviations and misses, each with its reason in
 `doc/known_issues.rst`. Among them: the trie root is held in flops rather
