@@ -41,6 +41,44 @@ proc named_path {label from to} {
     >> $detail
 }
 
+# Sort clocked cells by the unit that holds them
+proc unit_ends {cells} {
+  set ends [dict create]
+  foreach cell $cells {
+    set name [get_full_name $cell]
+    set cut [string first / $name]
+    set unit [expr {$cut < 0 ? "top" : [string range $name 0 [expr {$cut - 1}]]}]
+    dict lappend ends $unit $cell
+  }
+  return $ends
+}
+
+# Check that no AXI input reaches past the register window
+proc axi_past_window {unit_ends} {
+  set axi_inputs [get_ports -quiet s_axi_* -filter "direction == input"]
+  set outside [all_outputs]
+  dict for {unit ends} $unit_ends {
+    if {$unit ne "u_window"} {
+      set outside [concat $outside $ends]
+    }
+  }
+  named_path "axi past window" $axi_inputs $outside
+}
+
+# List key and result port paths that end outside the unit of the port
+proc port_reach {unit_ends result_owner} {
+  foreach {label ports owner} [list \
+      "key valid" [get_ports -quiet key_valid_i] u_frontend \
+      "key data" [get_ports -quiet key_i*] u_frontend \
+      "result ready" [get_ports -quiet result_ready_i] $result_owner] {
+    dict for {unit ends} $unit_ends {
+      if {$unit ne $owner} {
+        named_path "reach $label to $unit" $ports $ends
+      }
+    }
+  }
+}
+
 proc leaf_cells {pattern} {
   return [get_cells -quiet $pattern -filter "is_hierarchical == 0"]
 }
@@ -110,36 +148,9 @@ if {$top eq "cay_acl"} {
   named_path "stage bank encode" $banks $encoders
   named_path "stage cross encode" $encoders $rule
 
-  # Sort the clocked ends by the unit that holds them
-  set unit_ends [dict create]
-  foreach cell $clocked {
-    set name [get_full_name $cell]
-    set cut [string first / $name]
-    set unit [expr {$cut < 0 ? "top" : [string range $name 0 [expr {$cut - 1}]]}]
-    dict lappend unit_ends $unit $cell
-  }
-
-  # Check that no AXI input reaches past the register window
-  set axi_inputs [get_ports -quiet s_axi_* -filter "direction == input"]
-  set outside [all_outputs]
-  dict for {unit ends} $unit_ends {
-    if {$unit ne "u_window"} {
-      set outside [concat $outside $ends]
-    }
-  }
-  named_path "axi past window" $axi_inputs $outside
-
-  # List key and result port paths that end outside the unit of the port
-  foreach {label ports owner} [list \
-      "key valid" [get_ports -quiet key_valid_i] u_frontend \
-      "key data" [get_ports -quiet key_i*] u_frontend \
-      "result ready" [get_ports -quiet result_ready_i] u_resolve] {
-    dict for {unit ends} $unit_ends {
-      if {$unit ne $owner} {
-        named_path "reach $label to $unit" $ports $ends
-      }
-    }
-  }
+  set unit_ends [unit_ends $clocked]
+  axi_past_window $unit_ends
+  port_reach $unit_ends u_resolve
 
   # Time the engine's load enable to the slot register gates of each unit
   set engine_cells [leaf_cells u_engine/*]
@@ -154,36 +165,9 @@ if {$top eq "cay_acl"} {
     named_path "engine to $unit slot gates" $engine_cells $gates
   }
 } elseif {$top eq "cay_route"} {
-  # Sort the clocked ends by the unit that holds them
-  set unit_ends [dict create]
-  foreach cell $clocked {
-    set name [get_full_name $cell]
-    set cut [string first / $name]
-    set unit [expr {$cut < 0 ? "top" : [string range $name 0 [expr {$cut - 1}]]}]
-    dict lappend unit_ends $unit $cell
-  }
-
-  # Check that no AXI input reaches past the register window
-  set axi_inputs [get_ports -quiet s_axi_* -filter "direction == input"]
-  set outside [all_outputs]
-  dict for {unit ends} $unit_ends {
-    if {$unit ne "u_window"} {
-      set outside [concat $outside $ends]
-    }
-  }
-  named_path "axi past window" $axi_inputs $outside
-
-  # List key and result port paths that end outside the unit of the port
-  foreach {label ports owner} [list \
-      "key valid" [get_ports -quiet key_valid_i] u_frontend \
-      "key data" [get_ports -quiet key_i*] u_frontend \
-      "result ready" [get_ports -quiet result_ready_i] u_result] {
-    dict for {unit ends} $unit_ends {
-      if {$unit ne $owner} {
-        named_path "reach $label to $unit" $ports $ends
-      }
-    }
-  }
+  set unit_ends [unit_ends $clocked]
+  axi_past_window $unit_ends
+  port_reach $unit_ends u_result
 
   # Name the steps of each level
   foreach level {u_level1 u_level2 u_level3 u_route} {
