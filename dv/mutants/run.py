@@ -214,9 +214,8 @@ def main():
     proved = []
     for row in rows:
         problem = check_line(row)
-        if problem is None and not (PROOFS / f"{row['id']}.eqy").is_file() \
-                and any(name not in listed for name in row_tests(row)):
-            missing = [name for name in row_tests(row) if name not in listed]
+        missing = [name for name in row_tests(row) if name not in listed]
+        if problem is None and not (PROOFS / f"{row['id']}.eqy").is_file() and missing:
             problem = f"test '{missing[0]}' is not in {run_tests.relative(run_tests.TEST_LIST)}"
         if problem:
             say(f"error: {row['id']} {problem}")
