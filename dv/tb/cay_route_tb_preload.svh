@@ -10,9 +10,9 @@ image_t preload_words[1:LevelRoute][int unsigned][int unsigned];
 logic [VrfEntryBits-1:0] preload_vrf_words[int unsigned];
 event preload_go;
 
-// Write the bucket rows of every level and the VRF table straight into the flop models of
+// Write the bucket rows of every level and the VRF table straight into the memories behind
 // cay_sram_array (u_dut.u_level1, u_level2, u_level3, u_route: gen_row[r].u_sram.u_array;
-// u_dut.u_frontend.u_vrf_table.u_array). The macro models have none of this hierarchy.
+// u_dut.u_frontend.u_vrf_table.u_array), the flop model or the macro models of the build.
 `ifndef CAY_USE_MACROS
 // Store each word behind the array's address pattern
 `define CAY_ROUTE_TB_PRELOAD_LEVEL(level_path, level, rows, width) \
@@ -48,6 +48,52 @@ always @(preload_go) begin
   end
 end
 `undef CAY_ROUTE_TB_PRELOAD_LEVEL
+`else
+// Split each word over the macros of its row, 256 bits to a macro from bit 0 up. The
+// testbench states the split itself, so a wrapper that tiles the bits or the words
+// differently fails the read-back instead of agreeing with the preload.
+localparam int unsigned PreloadMacroBits = 256;
+localparam int unsigned PreloadVrfMacroBits = 39;
+
+// Store each slice behind the macro model's address pattern
+`define CAY_ROUTE_TB_PRELOAD_MACROS(level_path, level, rows, width, shape) \
+for (genvar r = 0; r < rows; r++) begin : gen_preload_row \
+  for (genvar c = 0; c < width / PreloadMacroBits; c++) begin : gen_preload_column \
+    always @(preload_go) begin \
+      if (preload_words[level].exists(r)) begin \
+        automatic image_t words[int unsigned] = preload_words[level][r]; \
+        foreach (words[a]) begin \
+          level_path.gen_row[r].u_sram.u_array.gen_macros.gen_row[0].gen_column[c].shape.u_macro.u_model.mem_q[a] = \
+              words[a][c*PreloadMacroBits+:PreloadMacroBits] ^ \
+              level_path.gen_row[r].u_sram.u_array.gen_macros.gen_row[0].gen_column[c].shape.u_macro.u_model.pattern(a); \
+        end \
+      end \
+    end \
+  end \
+end
+
+if (1) begin : gen_preload_level1
+  `CAY_ROUTE_TB_PRELOAD_MACROS(u_dut.u_level1, 1, 1, UpperWordBits, gen_short)
+end
+if (1) begin : gen_preload_level2
+  `CAY_ROUTE_TB_PRELOAD_MACROS(u_dut.u_level2, 2, 1, UpperWordBits, gen_wide)
+end
+if (1) begin : gen_preload_level3
+  `CAY_ROUTE_TB_PRELOAD_MACROS(u_dut.u_level3, 3, 4, UpperWordBits, gen_wide)
+end
+if (1) begin : gen_preload_route
+  `CAY_ROUTE_TB_PRELOAD_MACROS(u_dut.u_route, 4, 80, RouteWordBits, gen_wide)
+end
+
+// Pad each VRF entry with zeros to the width of its macro, as the wrapper does
+always @(preload_go) begin
+  foreach (preload_vrf_words[vrf]) begin
+    u_dut.u_frontend.u_vrf_table.u_array.gen_macros.gen_row[0].gen_column[0].gen_narrow.u_macro.u_model.mem_q[vrf] =
+      PreloadVrfMacroBits'(preload_vrf_words[vrf]) ^
+      u_dut.u_frontend.u_vrf_table.u_array.gen_macros.gen_row[0].gen_column[0].gen_narrow.u_macro.u_model.pattern(vrf);
+  end
+end
+`undef CAY_ROUTE_TB_PRELOAD_MACROS
 `endif
 
 // Plan a whole VRF in the host and the reference without sending it
@@ -76,10 +122,6 @@ endfunction
 // Store every image that the host holds, between two clock edges
 task automatic preload_tables();
   int unsigned count[1:LevelRoute];
-`ifdef CAY_USE_MACROS
-  fail("preload needs the behavioural SRAM models");
-  return;
-`endif
   foreach (count[level]) count[level] = 0;
   for (int unsigned level = 1; level <= LevelRoute; level++) preload_words[level].delete();
   foreach (host.memory.words[slot]) begin
