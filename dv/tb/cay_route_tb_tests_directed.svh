@@ -79,13 +79,48 @@ for (genvar r = 0; r < DtRouteRows; r++) begin : gen_dt_flip_route
     end
   end
 end
+`else
+// Flip the stored bit in the macro model that holds it, 256 bits of a level word to a macro.
+// The macro models keep each word XOR an address pattern as the flop model does.
+localparam int unsigned DtMacroBits = 256;
+localparam int unsigned DtUpperColumns = UpperWordBits / DtMacroBits;
+localparam int unsigned DtRouteColumns = RouteWordBits / DtMacroBits;
+
+`define CAY_ROUTE_TB_FLIP_MACROS(level_path, level, rows, columns, shape) \
+for (genvar r = 0; r < rows; r++) begin : gen_dt_flip_row \
+  for (genvar c = 0; c < columns; c++) begin : gen_dt_flip_column \
+    always @(dt_flip_request) begin \
+      if (dt_flip_level == level && dt_flip_index / MacroRowWords == r && \
+          dt_flip_position / DtMacroBits == c) begin \
+        level_path.gen_row[r].u_sram.u_array.gen_macros.gen_row[0].gen_column[c].shape.u_macro.u_model.mem_q[dt_flip_index % MacroRowWords][dt_flip_position % DtMacroBits] ^= 1'b1; \
+      end \
+    end \
+  end \
+end
+
+if (1) begin : gen_dt_flip_level1
+  `CAY_ROUTE_TB_FLIP_MACROS(u_dut.u_level1, 1, 1, DtUpperColumns, gen_short)
+end
+if (1) begin : gen_dt_flip_level2
+  `CAY_ROUTE_TB_FLIP_MACROS(u_dut.u_level2, 2, 1, DtUpperColumns, gen_wide)
+end
+if (1) begin : gen_dt_flip_level3
+  `CAY_ROUTE_TB_FLIP_MACROS(u_dut.u_level3, 3, DtLevel3Rows, DtUpperColumns, gen_wide)
+end
+if (1) begin : gen_dt_flip_route
+  `CAY_ROUTE_TB_FLIP_MACROS(u_dut.u_route, LevelRoute, DtRouteRows, DtRouteColumns, gen_wide)
+end
+`undef CAY_ROUTE_TB_FLIP_MACROS
+
+always @(dt_flip_request) begin
+  if (dt_flip_level == DtVrfTable) begin
+    u_dut.u_frontend.u_vrf_table.u_array.gen_macros.gen_row[0].gen_column[0].gen_narrow.u_macro.u_model.mem_q[dt_flip_index][dt_flip_position] ^= 1'b1;
+  end
+end
 `endif
 
 task automatic dt_flip(input int unsigned level, input int unsigned index,
                        input int unsigned position);
-`ifdef CAY_USE_MACROS
-  fail("stored bits can only be flipped in the flop model of the memories");
-`endif
   dt_flip_level = level;
   dt_flip_index = index;
   dt_flip_position = position;
