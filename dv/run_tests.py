@@ -653,7 +653,7 @@ def main():
     if args.list:
         for test in tests:
             flags = " ".join(test.plusargs + (["known-fail"] if test.known_fail else []))
-            say(f"{test.name:32} {test.top:28} {test.build:8} seed={test.seed} {flags}".rstrip())
+            say(f"{test.name:32} {test.top:28} {test.build:12} seed={test.seed} {flags}".rstrip())
         return 1 if errors else 0
 
     if shutil.which("verilator") is None:
