@@ -178,9 +178,11 @@ tests of the three largest shapes, and the churn tests on the public table,
 take ``+PRELOAD``. The host plans each VRF and the reference commits it,
 and nothing is sent. Between two clock edges after init done, with no key
 in flight, the testbench then writes each bucket image, parity included, by
-hierarchical reference into the flop model of ``cay_sram_array`` behind each
-row of macros, through the array's address pattern. It writes the VRF
-entries into the front end's VRF table in the same way.
+hierarchical reference into the memory behind each row of ``cay_sram_array``,
+through the address pattern of the model that holds it. It writes the VRF
+entries into the front end's VRF table in the same way. In the ``route``
+build the memory is the array's flop model. In the ``route_macros`` build it
+is the macro models, as described in `Macro build`_.
 
 .. list-table::
    :header-rows: 1
@@ -206,14 +208,61 @@ entries into the front end's VRF table in the same way.
 
 The preload then reads back 12 buckets spread over each level with
 READ_BUCKET and a spread of VRF entries with READ_VRF, and compares them with
-the host's images. The macro simulation models have none of this hierarchy,
-so a preloaded test run with ``CAY_USE_MACROS`` fails at once. Each preloaded
-shape has a test of the same shape at a smaller size that loads through the
-window, so the command path is checked on each shape.
+the host's images. Each preloaded shape has a test of the same shape at a
+smaller size that loads through the window, so the command path is checked on
+each shape.
 
 The parity tests flip one stored bit through the same hierarchy. The flop
-model keeps each word XOR its address pattern, so one flipped flop flips
-exactly one stored bit.
+model and the macro models keep each word XOR its address pattern, so one
+flipped bit of the model flips exactly one stored bit.
+
+Macro build
+~~~~~~~~~~~
+
+The ``route_macros`` build is the RTL that goes to silicon. It compiles
+``rtl/cay_route.f`` with ``+define+CAY_USE_MACROS`` and the simulation models
+of ``dv/macros``, so every route table sits on macros and the wrappers' tiling
+(row enables, the word split over the macros of a row, the write data padding
+and the read data merge) is in the path of every key and every slot command.
+The route tests marked ``_macros`` in the test plan run on this build with the
+same testbench and list arguments as their flop twins. Note that a name
+pattern such as ``route_`` given to ``dv/run_tests.py`` selects them as well,
+and ``'*_macros'`` selects every test on macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Macros per row
+     - Bits of the word in macro ``c``
+   * - Level 1
+     - 16 ``fakeram7_64x256``
+     - ``[256c+255:256c]``
+   * - Level 2 and level 3
+     - 16 ``fakeram7_256x256``
+     - ``[256c+255:256c]``
+   * - Route level
+     - 8 ``fakeram7_256x256``
+     - ``[256c+255:256c]``
+   * - VRF table
+     - 1 ``fakeram7_2048x39``
+     - ``[18:0]``, the upper 20 bits written as zero, entry ``n`` at macro
+       word ``n``
+
+The preload and the parity flips write the macro models
+(``gen_macros.gen_row[0].gen_column[c]`` and the ``u_macro.u_model`` inside it)
+with this split, which the testbench states itself rather than taking it from
+the wrapper. A fault that tiles the bits or the words differently therefore
+fails a preloaded test even when it is consistent between writes and reads,
+and so cannot be seen through the window.
+
+In ``make test`` the testbench of this build took 84 s in Verilator and 117 s
+in C++, against 44 s and 75 s for the ``route`` build. Before the preload and
+the flips wrote the macro models, Verilator took 13 s on it. They add one
+preload process and one flip process for each of the 737 macros, and each such
+writer slows Verilator's gate optimization. The 13 ``_macros`` route tests
+then ran in 115 s on two cores, most of it in ``route_capacity_reject_macros``
+(59 s) and ``route_churn_macros`` (26 s).
 
 Level unit testbench
 --------------------
@@ -323,6 +372,20 @@ list line.
      - The properties of the three route proofs as SVA under random legal
        stimulus for 20,000 cycles, with resets in mid-traffic
        (*Formal proofs*, Route simulation of the same properties)
+   * - ``route_basic_macros``, ``route_readback_macros``,
+       ``route_full_buckets_macros``, ``route_vrf_replace_macros``,
+       ``route_churn_small_macros``, ``route_throughput_macros``,
+       ``route_slot_back_to_back_macros``, ``route_parity_errors_macros``,
+       ``route_parity_clear_race_macros``, ``route_write_meets_key_macros``
+     - The test of the same name without ``_macros``, on the macro models
+       (`Macro build`_). The parity tests flip their bits in the macro that
+       holds them
+   * - ``route_capacity_public_macros``, ``route_capacity_reject_macros``,
+       ``route_churn_macros``
+     - ``route_capacity_public``, ``route_capacity_reject`` and
+       ``route_churn`` preloaded into the macro models. The rejection test
+       ends with all 20,480 route buckets in use, so every word of every
+       route-level macro holds a bucket
    * - ``route_capacity_public``
      - Public table of 262,144 routes and 1,023 VRFs of 16, preloaded.
        Keys with the sink always ready, then with 70 % ready and 10 % gaps
@@ -640,6 +703,24 @@ test bugs, and each was caught:
        neither route set
    * - The host model encodes an entry's next hop wrongly
      - Failed: wrong next hop against the reference model
+   * - In ``cay_sram_array``, the read data of the first two level-1 macros
+       (``fakeram7_64x256``) swapped
+     - Six ``_macros`` tests failed (``route_basic_macros``,
+       ``route_readback_macros``, ``route_parity_errors_macros`` and the three
+       preloaded ones) with ERROR for keys of VRFs that start at level 1 and
+       read-back differences. The 13 flop twins passed
+   * - In ``cay_sram_array``, address bits 0 and 1 of the route-level macros
+       swapped for reads and writes alike
+     - The three preloaded ``_macros`` tests failed at the preload read-back
+       and with wrong answers. The ten others passed, because a permutation
+       that writes and reads agree on cannot be seen through the window. The
+       13 flop twins passed
+   * - In ``cay_sram_array``, bits 8:0 and 17:9 of the VRF table's write data
+       swapped
+     - Ten ``_macros`` tests failed with ERROR answers or the assertion
+       ``KeyIndexInRange_A`` of level 1. The three preloaded ones passed,
+       because the preload writes the VRF entries past the fault. The 13 flop
+       twins passed
 
 The mutants of ``dv/mutants/route_mutants.tsv`` are one-line faults in the
 RTL, run by ``make mutants``.
@@ -652,9 +733,11 @@ What is not yet verified
 * No route unit has been through ``make pnr``, and the route plan's target of
   every unit laid out at reduced size is not met. The timing above is before
   placement.
-* No route test runs on the macro simulation models. The ``route_macros``
-  build is linted only, and the preload and the parity flips need the flop
-  models.
+* The 13 ``_macros`` tests were chosen to reach every route table through
+  the macros. The other route tests, ``route_formal_sim`` and the level unit
+  testbench, whose bit flips need the flop model, run on the flop models
+  only. The macro models are the project's own behavioural models of the
+  fakeram macros, not views from the PDK.
 * ``route_churn_long`` runs outside CI, and its figures are from one run.
   CI runs the 300-change ``route_churn``.
 * The protocol model and the proofs leave out what their documents list
@@ -680,6 +763,9 @@ after reset, when no slot register is pending, so no port can show it.
 
 ``make coverage`` judges the route lookup's files apart from the
 classifier's, at the same 90 % of lines and branches, from the data of the
-``cay_route_tb`` and ``cay_route_formal_sim_tb`` tests. The cover point
+``cay_route_tb`` and ``cay_route_formal_sim_tb`` tests. The ``_macros`` tests
+count too. Their build has no route line that the ``route`` build lacks, and
+its only other points are those of the macro tiling in ``cay_sram_array``,
+which ``wrappers_macros`` also reaches. The cover point
 ``UpperMiss_C`` is excluded in ``dv/coverage/exclusions.txt`` with its
 reason. The figures of the last run are in the README's measured results.
