@@ -326,9 +326,15 @@ open against its plan and specification.
      - Not run for the route lookup. ``make gate-reset`` and ``make
        gate-test`` take the classifier's ``small`` build only.
    * - Macro simulation models
-     - The ``route_macros`` build is linted but runs no test. The preload and
-       the parity injection write the flop models of ``cay_sram_array``, so
-       every route test runs on the flop models.
+     - The ``route_macros`` build runs 13 route tests, the preloaded ones
+       and both parity tests included, because the preload and the parity
+       flips also write the macro models. The other route tests and
+       ``route_formal_sim`` run on the flop models only. The level unit
+       testbench stays on the flop model, because its bit flips write
+       ``gen_flops``. The macro models in ``dv/macros`` are written for the
+       project and are not views from the PDK. They leave the read data
+       undefined after a write and hold it on an idle cycle, which the
+       Liberty views do not specify.
    * - Host write orders
      - The testbench's host model links every change with one write (new
        buckets in free places, then one in-place write of the lowest common
