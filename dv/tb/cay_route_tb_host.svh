@@ -18,7 +18,7 @@ task automatic apply_change(input cay_route_change change, output bit ok, input 
   int unsigned freed[$];
   int unsigned window;
   ref_model.begin_change(change);
-  ok = host.plan(change, ops, freed);
+  ok = host.plan_change(change, ops, freed);
   if (!ok) begin
     ref_model.abort();
     return;
@@ -28,6 +28,7 @@ task automatic apply_change(input cay_route_change change, output bit ok, input 
     return;
   end
   window = window_open(exact);
+  if (host.last_in_place && ops.size() > 1) window_writes(window, ops);
   foreach (ops[i]) send_op(ops[i]);
   engine_wait_idle();
   window_close(window);

@@ -31,6 +31,13 @@ package cay_route_tb_pkg;
     OpVrf
   } write_kind_e;
 
+  // Order of the in-place default rewrites
+  typedef enum int {
+    OrderAscending,
+    OrderDescending,
+    OrderRandom
+  } write_order_e;
+
   // One write of a change plan
   typedef struct {
     write_kind_e kind;
@@ -465,8 +472,22 @@ package cay_route_tb_pkg;
     image_t words[int unsigned];
     logic [VrfEntryBits-1:0] vrf[int unsigned];
 
+    // Words as they stood before the writes of the last change committed
+    image_t words_before[int unsigned];
+    bit words_absent[int unsigned];
+    logic [VrfEntryBits-1:0] vrf_before[int unsigned];
+
     static function int unsigned slot_of(int unsigned level, int unsigned index);
       return level * (1 << BucketIndexWidth) + index;
+    endfunction
+
+    // VRF entries take the slot numbers of level 0
+    static function int unsigned vrf_slot(int unsigned vrf_number);
+      return slot_of(0, vrf_number);
+    endfunction
+
+    static function int unsigned op_slot(write_op_t op);
+      return op.kind == OpVrf ? vrf_slot(op.vrf) : slot_of(op.level, op.index);
     endfunction
 
     function void apply(write_op_t op);
@@ -474,8 +495,34 @@ package cay_route_tb_pkg;
       else words[slot_of(op.level, op.index)] = with_parity(op.image, op.level);
     endfunction
 
-    // Walk the stored images as the pipeline does
+    // Keep the words that a change is about to overwrite
+    function void keep_before(ref write_op_t ops[$]);
+      words_before.delete();
+      words_absent.delete();
+      vrf_before.delete();
+      foreach (ops[i]) begin
+        int unsigned slot;
+        if (ops[i].kind == OpVrf) begin
+          if (!vrf_before.exists(ops[i].vrf))
+            vrf_before[ops[i].vrf] = vrf.exists(ops[i].vrf) ? vrf[ops[i].vrf] : '0;
+          continue;
+        end
+        slot = slot_of(ops[i].level, ops[i].index);
+        if (words_before.exists(slot) || words_absent.exists(slot)) continue;
+        if (words.exists(slot)) words_before[slot] = words[slot];
+        else words_absent[slot] = 1'b1;
+      end
+    endfunction
+
     function answer_t walk(int unsigned vrf_number, addr_t addr, output string trace);
+      int unsigned slots[$];
+      return walk_slots(vrf_number, addr, 1'b0, trace, slots);
+    endfunction
+
+    // Walk the stored images as the pipeline does, before the last change or after it, and
+    // append the slot of every word read
+    function answer_t walk_slots(int unsigned vrf_number, addr_t addr, bit earlier,
+                                 output string trace, ref int unsigned slots[$]);
       cay_route_vrf_entry_t entry;
       answer_t answer;
       int unsigned level;
@@ -483,7 +530,9 @@ package cay_route_tb_pkg;
       trace = "";
       answer.next_hop = '0;
       answer.length = '0;
-      entry = vrf.exists(vrf_number) ? vrf[vrf_number] : '0;
+      slots.push_back(vrf_slot(vrf_number));
+      if (earlier && vrf_before.exists(vrf_number)) entry = vrf_before[vrf_number];
+      else entry = vrf.exists(vrf_number) ? vrf[vrf_number] : '0;
       if (!entry.valid) begin
         answer.status = StatusNoVrf;
         return answer;
@@ -494,14 +543,19 @@ package cay_route_tb_pkg;
         image_t image;
         int unsigned pivot;
         int unsigned entries;
+        int unsigned slot;
+        bit absent;
         int found;
         entries = level_entries(level);
-        if (!words.exists(slot_of(level, index))) begin
+        slot = slot_of(level, index);
+        slots.push_back(slot);
+        absent = earlier && words_absent.exists(slot) || !words.exists(slot);
+        if (absent) begin
           trace = $sformatf("%s L%0d[%0d] never written", trace, level, index);
           answer.status = StatusError;
           return answer;
         end
-        image = words[slot_of(level, index)];
+        image = earlier && words_before.exists(slot) ? words_before[slot] : words[slot];
         pivot = image[88*entries+:8];
         found = -1;
         for (int e = 0; e < entries; e++)
@@ -543,8 +597,16 @@ package cay_route_tb_pkg;
     bit junk = 1'b1;
     string reason;
 
+    // In-place plans: the share of route edits tried that way, and the order of the default
+    // rewrites
+    int unsigned in_place_percent;
+    write_order_e in_place_order = OrderAscending;
+    bit last_in_place;
+
     // Plan figures
     int unsigned changes_planned;
+    int unsigned changes_in_place;
+    int unsigned changes_in_place_multi;
     int unsigned changes_rejected;
     longint unsigned bucket_writes;
     int unsigned bucket_writes_max;
@@ -555,7 +617,15 @@ package cay_route_tb_pkg;
     local bit build_failed;
 
     function new();
+      string order_name;
       memory = new();
+      void'($value$plusargs("IN_PLACE_PERCENT=%d", in_place_percent));
+      if ($value$plusargs("IN_PLACE_ORDER=%s", order_name))
+        case (order_name)
+          "descending": in_place_order = OrderDescending;
+          "random": in_place_order = OrderRandom;
+          default: in_place_order = OrderAscending;
+        endcase
       for (int unsigned level = 1; level <= LevelRoute; level++) begin
         int unsigned count;
         count = level_count(level);
@@ -1296,6 +1366,168 @@ package cay_route_tb_pkg;
       return plan(change, ops, freed);
     endfunction
 
+    // Plan a change in place when the knob draws it and the change allows it, else with
+    // one link
+    function bit plan_change(cay_route_change change, ref write_op_t ops[$],
+                             ref int unsigned freed[$]);
+      last_in_place = 1'b0;
+      if (in_place_percent != 0 && $urandom_range(99) < in_place_percent)
+        if (plan_in_place(change, ops, freed)) return 1'b1;
+      return plan(change, ops, freed);
+    endfunction
+
+    // Plan one route edit as in-place rewrites of its own route-level bucket and then of
+    // every route-level bucket whose default route it changes, in the chosen order. The
+    // tree keeps its shape. Returns 0 and changes nothing when the edit needs a split, is
+    // no edit, or the VRF is rebuilt whole.
+    function bit plan_in_place(cay_route_change change, ref write_op_t ops[$],
+                               ref int unsigned freed[$]);
+      cay_route_tree tree;
+      cay_route_table table_in;
+      cay_route_bucket own;
+      cay_route_bucket affected[$];
+      cay_route_bucket written[$];
+      route_t defaults[$];
+      bit default_kept[$];
+      addr_t prefix;
+      int unsigned length;
+      bit existed;
+      hop_t hop_before;
+      int at;
+
+      if (change.whole || change.keys.size() != 1 || !trees.exists(
+              change.vrf
+          ) || !routes.exists(
+              change.vrf
+          ))
+        return 1'b0;
+      tree = trees[change.vrf];
+      table_in = routes[change.vrf];
+      length = change.keys[0][AddrWidth+:LengthWidth];
+      prefix = mask_addr(change.keys[0][AddrWidth-1:0], length);
+      existed = table_in.has(prefix, length);
+      hop_before = existed ? table_in.routes[route_key(prefix, length)] : '0;
+      if (!change.present[0] && !existed) return 1'b0;
+      if (change.present[0] && existed && hop_before == change.hops[0]) return 1'b0;
+
+      // Walk down to the route-level bucket that holds the route
+      own = tree.root;
+      while (own.level != LevelRoute) begin
+        cay_route_bucket next;
+        next = null;
+        foreach (own.children[i])
+        if (own.children[i].pivot <= length && mask_addr(
+                prefix, own.children[i].pivot
+            ) == own.children[i].prefix) begin
+          next = own.children[i];
+          break;
+        end
+        if (next == null) return 1'b0;
+        own = next;
+      end
+      at = -1;
+      foreach (own.routes[i])
+      if (own.routes[i].length == length && own.routes[i].prefix == prefix) at = i;
+      if (existed != (at >= 0)) return 1'b0;
+      if (!existed && (own.routes.size() >= RouteEntries || length > own.pivot + SuffixReach))
+        return 1'b0;
+
+      // Route-level buckets whose pivot the route covers and whose default route changes.
+      // A full bucket that would gain a default needs a split, so the edit falls back.
+      if (change.present[0]) table_in.add(prefix, length, change.hops[0]);
+      else table_in.remove(prefix, length);
+      foreach (tree.buckets[key]) begin
+        cay_route_bucket other;
+        route_t want;
+        bit has;
+        int old_at;
+        other = tree.buckets[key];
+        if (other.level != LevelRoute || other.pivot <= length || mask_addr(
+                other.prefix, length
+            ) != prefix)
+          continue;
+        old_at = -1;
+        foreach (other.routes[i]) if (other.routes[i].length < other.pivot) old_at = i;
+        has = default_of(table_in, other.prefix, other.pivot, want);
+        if (has == (old_at >= 0) && (!has || want.length == other.routes[old_at].length &&
+            want.prefix == other.routes[old_at].prefix &&
+            want.next_hop == other.routes[old_at].next_hop))
+          continue;
+        if (has && old_at < 0 && other.routes.size() >= RouteEntries) begin
+          if (existed) table_in.add(prefix, length, hop_before);
+          else table_in.remove(prefix, length);
+          return 1'b0;
+        end
+        affected.push_back(other);
+        defaults.push_back(want);
+        default_kept.push_back(has);
+      end
+
+      // Edit the own bucket and give each affected bucket its new default
+      if (!change.present[0]) own.routes.delete(at);
+      else if (existed) own.routes[at].next_hop = change.hops[0];
+      else begin
+        route_t route;
+        route.prefix   = prefix;
+        route.length   = length;
+        route.next_hop = change.hops[0];
+        own.routes.push_back(route);
+        own.order();
+      end
+      foreach (affected[k]) begin
+        cay_route_bucket other;
+        other = affected[k];
+        foreach (other.routes[i])
+        if (other.routes[i].length < other.pivot) begin
+          other.routes.delete(i);
+          break;
+        end
+        if (default_kept[k]) other.routes.push_back(defaults[k]);
+        other.order();
+      end
+
+      // Order the default rewrites by pivot address
+      for (int i = 1; i < affected.size(); i++) begin
+        cay_route_bucket item;
+        int j;
+        item = affected[i];
+        j = i - 1;
+        while (j >= 0 && (affected[j].prefix > item.prefix ||
+                          (affected[j].prefix == item.prefix && affected[j].pivot > item.pivot))) begin
+          affected[j+1] = affected[j];
+          j--;
+        end
+        affected[j+1] = item;
+      end
+      if (in_place_order == OrderDescending) affected.reverse();
+      else if (in_place_order == OrderRandom) affected.shuffle();
+
+      // Own bucket first, then the defaults
+      ops.delete();
+      freed.delete();
+      reason = "";
+      written.push_back(own);
+      foreach (affected[i]) written.push_back(affected[i]);
+      foreach (written[i]) begin
+        write_op_t op;
+        op.kind  = OpBucket;
+        op.level = LevelRoute;
+        op.index = written[i].index;
+        op.image = encode(written[i]);
+        op.vrf   = change.vrf;
+        op.valid = 1'b1;
+        ops.push_back(op);
+      end
+      memory_commit(ops, freed);
+      bucket_writes += ops.size();
+      if (ops.size() > bucket_writes_max) bucket_writes_max = ops.size();
+      changes_planned++;
+      changes_in_place++;
+      if (ops.size() > 1) changes_in_place_multi++;
+      last_in_place = 1'b1;
+      return 1'b1;
+    endfunction
+
     local function bit mark_all(cay_route_bucket bucket);
       bucket.dirty = 1'b1;
       bucket.below_dirty = bucket.children.size() != 0;
@@ -1305,6 +1537,7 @@ package cay_route_tb_pkg;
 
     // Record the images and return freed buckets to the front of their lists
     local function void memory_commit(ref write_op_t ops[$], ref int unsigned freed[$]);
+      memory.keep_before(ops);
       foreach (ops[i]) memory.apply(ops[i]);
       foreach (freed[i]) begin
         int unsigned level;

@@ -35,6 +35,8 @@ typedef struct {
   int unsigned keys;
   int unsigned keys_old;
   int unsigned keys_new;
+  bit grouped;
+  int unsigned writes;
 } window_t;
 
 window_t windows[int unsigned];
@@ -44,6 +46,12 @@ bit window_switched[int unsigned][logic [VrfWidth+AddrWidth-1:0]];
 longint unsigned slot_cycles[$];
 bit key_ready_seen = 1'b0;
 
+// Windows of several in-place writes: the last write of each word, the slot cycle of each
+// write, and the first key of each write's group that got the new answer
+int window_write_of[int unsigned][int unsigned];
+longint unsigned window_write_cycle[int unsigned][int unsigned];
+longint unsigned window_group_new[int unsigned][int unsigned];
+
 // Expected results, in key order
 typedef struct {
   cay_route_key_t key;
@@ -51,6 +59,7 @@ typedef struct {
   answer_t old_answer;
   answer_t new_answer;
   int unsigned window;
+  int group;
 } expect_t;
 
 typedef struct {
@@ -161,8 +170,66 @@ function automatic int unsigned window_open(bit exact);
   return window.id;
 endfunction
 
-// Close a window; with the sink always ready its link is the last slot cycle in it
+// Declare a window's writes as in-place rewrites of live buckets, each of which switches
+// the addresses whose walks read its word
+function automatic void window_writes(int unsigned id, write_op_t ops[$]);
+  windows[id].grouped = 1'b1;
+  windows[id].writes  = ops.size();
+  foreach (ops[i]) window_write_of[id][cay_route_memory::op_slot(ops[i])] = i;
+endfunction
+
+// Write that switches a key of a grouped window: the last one of the change that writes a
+// word of the key's walk before or after the change, or -1 when none does
+function automatic int window_group(int unsigned id, cay_route_key_t item, answer_t old_answer,
+                                    answer_t new_answer);
+  int unsigned slots[$];
+  string trace;
+  string trace_new;
+  answer_t walked_old;
+  answer_t walked_new;
+  int group;
+  walked_old = host.memory.walk_slots(item.vrf, item.addr, 1'b1, trace, slots);
+  walked_new = host.memory.walk_slots(item.vrf, item.addr, 1'b0, trace_new, slots);
+  group = -1;
+  foreach (slots[i])
+  if (window_write_of[id].exists(slots[i]) && window_write_of[id][slots[i]] > group)
+    group = window_write_of[id][slots[i]];
+
+  // Check the host images against the reference, because the group rests on them
+  if (walked_old != old_answer || walked_new != new_answer)
+    fail($sformatf(
+         "change %0d: host images give vrf %0d %032h %s before and %s after (%s), the reference %s and %s",
+         id,
+         item.vrf,
+         item.addr,
+         answer_text(
+             walked_old
+         ),
+         answer_text(
+             walked_new
+         ),
+         trace_new,
+         answer_text(
+             old_answer
+         ),
+         answer_text(
+             new_answer
+         )
+         ));
+  else if (group < 0 && old_answer != new_answer)
+    fail($sformatf(
+         "change %0d: vrf %0d %032h changes its answer but no write of the change reaches its walk",
+         id,
+         item.vrf,
+         item.addr
+         ));
+  return group;
+endfunction
+
+// Close a window; with the sink always ready its link is the last slot cycle in it, and the
+// slot cycles of a grouped window follow its writes one for one
 function automatic void window_close(int unsigned id);
+  longint unsigned seen_slots[$];
   windows[id].open = 1'b0;
   windows[id].closed = cycle;
   window_current = 0;
@@ -171,8 +238,16 @@ function automatic void window_close(int unsigned id);
     if (slot_cycles[i] >= windows[id].opened && slot_cycles[i] <= cycle) begin
       windows[id].link_cycle = slot_cycles[i];
       windows[id].link_known = 1'b1;
+      seen_slots.push_back(slot_cycles[i]);
     end
     if (!windows[id].link_known) fail($sformatf("change %0d: no slot cycle seen", id));
+    if (windows[id].grouped) begin
+      if (seen_slots.size() != windows[id].writes)
+        fail($sformatf(
+             "change %0d: %0d slot cycles for %0d writes", id, seen_slots.size(), windows[id].writes
+             ));
+      else foreach (seen_slots[k]) window_write_cycle[id][k] = seen_slots[k];
+    end
   end
   slot_cycles.delete();
   if (sb_deferred.exists(id)) begin
@@ -217,6 +292,10 @@ function automatic void judge_window(expect_t expected, answer_t seen);
     return;
   end
   if (is_old && is_new) return;
+  if (window.grouped) begin
+    judge_group(expected, is_new, seen);
+    return;
+  end
   if (window.link_known) begin
     if (is_old && expected.accepted > window.link_cycle || is_new && expected.accepted < window.link_cycle)
       fail($sformatf(
@@ -255,6 +334,70 @@ function automatic void judge_window(expect_t expected, answer_t seen);
            window.new_first
            ));
   end
+endfunction
+
+// A key of a grouped window: its group switches once, at the slot of its own write
+function automatic void judge_group(expect_t expected, bit is_new, answer_t seen);
+  int unsigned id;
+  int group;
+  logic [VrfWidth+AddrWidth-1:0] where;
+  id = expected.window;
+  group = expected.group;
+  where = {expected.key.vrf, expected.key.addr};
+  if (is_new) begin
+    windows[id].keys_new++;
+    if (!windows[id].new_seen || expected.accepted < windows[id].new_first)
+      windows[id].new_first = expected.accepted;
+    windows[id].new_seen = 1'b1;
+  end else begin
+    windows[id].keys_old++;
+    windows[id].old_last = expected.accepted;
+  end
+
+  // Keys that no write reaches failed at acceptance
+  if (group < 0) return;
+  if (window_write_cycle.exists(id) && window_write_cycle[id].exists(group)) begin
+    longint unsigned slot;
+    slot = window_write_cycle[id][group];
+    if (!is_new && expected.accepted > slot || is_new && expected.accepted < slot)
+      fail($sformatf(
+           "change %0d: key vrf %0d %032h accepted %0d, slot of write %0d at %0d, got the %0s answer %s",
+           id,
+           expected.key.vrf,
+           expected.key.addr,
+           expected.accepted,
+           group,
+           slot,
+           is_new ? "new" : "old",
+           answer_text(
+               seen
+           )
+           ));
+  end
+  if (is_new) begin
+    if (!window_group_new[id].exists(group) || expected.accepted < window_group_new[id][group])
+      window_group_new[id][group] = expected.accepted;
+    window_switched[id][where] = 1'b1;
+  end else if (window_switched.exists(id) && window_switched[id].exists(where))
+    fail($sformatf(
+         "change %0d: vrf %0d %032h switched back to the old answer (accepted %0d)",
+         id,
+         expected.key.vrf,
+         expected.key.addr,
+         expected.accepted
+         ));
+  else if (window_group_new.exists(
+          id
+      ) && window_group_new[id].exists(
+          group
+      ) && expected.accepted > window_group_new[id][group])
+    fail($sformatf(
+         "change %0d: key accepted %0d got the old answer after a key accepted %0d in the group of write %0d got the new one",
+         id,
+         expected.accepted,
+         window_group_new[id][group],
+         group
+         ));
 endfunction
 
 // Compare one result with its key's expectation
@@ -343,6 +486,8 @@ always @(posedge clk or negedge rst_n) begin : scoreboard
       expected.window = window_current;
       expected.new_answer = window_current != 0 ? ref_model.lookup_new(key.vrf, key.addr) :
           expected.old_answer;
+      expected.group = window_current != 0 && windows[window_current].grouped ?
+          window_group(window_current, key, expected.old_answer, expected.new_answer) : -1;
       sb_queue.push_back(expected);
       sb_keys++;
       keys_accepted++;
@@ -420,4 +565,10 @@ function automatic void sb_report();
        data_writes_skipped,
        slot_commands
        ));
+  if (host.changes_in_place != 0)
+    note($sformatf(
+         "host: %0d changes planned in place, %0d of them over several buckets",
+         host.changes_in_place,
+         host.changes_in_place_multi
+         ));
 endfunction
