@@ -113,6 +113,7 @@ module cay_route_tb;
   `include "cay_route_tb_preload.svh"
   `include "cay_route_tb_tests_capacity.svh"
   `include "cay_route_tb_tests_stall.svh"
+  `include "cay_route_tb_tests_inplace.svh"
 
   // Reset, held for a few cycles and released between clock edges
   task automatic apply_reset(int unsigned hold = 5);
@@ -159,6 +160,7 @@ module cay_route_tb;
       `include "cay_route_tb_tests_directed.svh"
       `include "cay_route_tb_tests_capacity.svh"
       `include "cay_route_tb_tests_stall.svh"
+      `include "cay_route_tb_tests_inplace.svh"
       `undef CAY_ROUTE_TB_DISPATCH
       default: fail($sformatf("unknown test %s", name));
     endcase
