@@ -122,6 +122,99 @@ task automatic test_in_place_defaults();
   wait_cycles(500);
   drain();
 endtask
+
+// Random edits of nested routes, half of them planned in place, with the sink always ready
+// and under backpressure in turn
+task automatic test_in_place_churn();
+  int unsigned vrfs[$];
+  int unsigned changes;
+  int unsigned grouped;
+  int unsigned grouped_exact;
+  cay_route_table table_in;
+  addr_t top;
+  addr_t blocks[$];
+  bit ok;
+  changes = 400;
+  void'($value$plusargs("CHANGES=%d", changes));
+  if (host.in_place_percent == 0) host.in_place_percent = 50;
+  host.in_place_order = OrderRandom;
+
+  // Nest /36 to /48 routes in /32 blocks under one /16
+  top = 128'h2001 << 112;
+  table_in = new();
+  table_in.add(top, 16, 16'd1);
+  for (int unsigned b = 0; b < 24; b++) begin
+    blocks.push_back(random_prefix(32, top, 16));
+    table_in.add(blocks[b], 32, NextHopWidth'(100 + b));
+  end
+  while (table_in.size() < 2000) begin
+    int unsigned length;
+    length = $urandom_range(9) < 3 ? 4 * $urandom_range(9, 11) : 48;
+    table_in.add(random_prefix(length, blocks[$urandom_range(blocks.size()-1)], 32), length,
+                 NextHopWidth'($urandom()));
+  end
+  vrfs = '{InPlaceVrf, InPlaceVrf, InPlaceVrf, 0};
+  traffic_start(vrfs, 0, 100);
+  vrf_load(InPlaceVrf, table_in, ok, 1'b1);
+  report_tree(InPlaceVrf);
+  if (!ok) return;
+
+  grouped = 0;
+  grouped_exact = 0;
+  for (int unsigned n = 0; n < changes; n++) begin
+    cay_route_change change;
+    route_t pool[$];
+    route_t picked;
+    int unsigned kind;
+    int unsigned id;
+    bit exact;
+
+    // Switch the sink between always ready and backpressure every 25 changes
+    exact = (n / 25) % 2 == 0;
+    sink_ready_percent = exact ? 100 : 70;
+
+    // Pick an edit: a short route of the nest, or any route
+    change = new();
+    change.vrf = InPlaceVrf;
+    ref_model.tables[InPlaceVrf].list(pool);
+    kind = $urandom_range(9);
+    if (kind < 3) begin
+      picked.length = $urandom_range(4) == 0 ? 16 : 32;
+      picked.prefix = picked.length == 16 ? top : blocks[$urandom_range(blocks.size()-1)];
+    end else if (kind < 6) begin
+      picked.length = $urandom_range(9) < 3 ? 4 * $urandom_range(9, 11) : 48;
+      picked.prefix = random_prefix(picked.length, blocks[$urandom_range(blocks.size()-1)], 32);
+    end else picked = pool[$urandom_range(pool.size()-1)];
+    if (ref_model.tables[InPlaceVrf].has(picked.prefix, picked.length) && $urandom_range(1) == 0)
+      change.withdraw(picked.prefix, picked.length);
+    else change.announce(picked.prefix, picked.length, NextHopWidth'($urandom()));
+
+    aim_at_buckets(InPlaceVrf, picked.prefix, picked.length);
+    id = window_next;
+    apply_change(change, ok, exact);
+    check(ok, $sformatf("change %0d rejected: %s", n, host.reason));
+    if (windows.exists(id) && windows[id].grouped) begin
+      grouped++;
+      if (windows[id].exact) grouped_exact++;
+    end
+    if (n % 50 == 0) begin
+      note($sformatf("change %0d of %0d, %0d over several in-place writes", n, changes, grouped));
+      report_tree(InPlaceVrf);
+    end
+  end
+  check(host.check_tree(InPlaceVrf) == "", host.check_tree(InPlaceVrf));
+  sink_ready_percent = 100;
+  wait_cycles(500);
+  drain();
+  note($sformatf(
+       "%0d changes over several in-place writes, %0d of them in exact windows",
+       grouped,
+       grouped_exact
+       ));
+  check(grouped >= changes / 20, $sformatf(
+        "only %0d of %0d changes rewrote several buckets in place", grouped, changes));
+endtask
 `else
 "in_place_defaults": test_in_place_defaults();
+"in_place_churn": test_in_place_churn();
 `endif
