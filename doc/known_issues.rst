@@ -330,14 +330,19 @@ open against its plan and specification.
        the parity injection write the flop models of ``cay_sram_array``, so
        every route test runs on the flop models.
    * - Host write orders
-     - The testbench's host model links every change with one write (new
-       buckets in free places, then one in-place write of the lowest common
-       upper bucket or the VRF entry). The specification's other order for a
-       short route above many buckets, each route-level bucket rewritten in
-       place in turn, is never driven, and the scoreboard's switch-once check
-       (no old answer after any new one) holds only for one link per
-       change. Such a change therefore needs free buckets for copies of every
-       affected bucket and its path.
+     - The host model drives both orders of the specification. By default it
+       links every change with one write (new buckets in free places, then
+       one in-place write of the lowest common upper bucket or the VRF
+       entry). With ``+IN_PLACE_PERCENT`` it plans a single route edit as
+       in-place rewrites of the route's bucket and then of each route-level
+       bucket whose default route changes, in ascending, descending or random
+       order (``route_in_place_defaults``, ``route_in_place_churn`` and
+       ``route_churn_in_place``). Not driven are an in-place edit of several
+       routes in one change, an in-place withdrawal followed in the same
+       change by a merge and its unlink write, and in-place edits on the full
+       public table, whose churn keeps the one-link plan. The host model's
+       self-test (``route_host_model``) does not apply in-place plans one
+       write at a time.
    * - Churn under backpressure
      - With random sink backpressure the result queue is rarely empty, so
        the exact 32-cycle latency is checked mostly in the phases with the

@@ -93,6 +93,21 @@ that the link leaves unreachable return to the front of their free lists and
 can be reused by the next change. A change that finds too few free buckets is
 rejected before anything is sent, and the host's state is left as it was.
 
+The planner can also plan a single route edit in place, as the *Route lookup
+interface specification* allows in Short route above many buckets. It
+rewrites the route's own route-level bucket and then every route-level bucket
+whose default route the edit changes, one write each, and the tree keeps its
+shape. The default rewrites go in ascending or descending order of their
+pivot address, or in random order. An edit falls back to the one-link plan
+when it needs a split, that is an insert into a full bucket or past P + 64 of
+its bucket, or a new default route for a full bucket that held none. A
+withdrawal planned in place never merges buckets. The share of route edits
+that try the in-place plan first is set by ``+IN_PLACE_PERCENT`` (0 by
+default) and the order by ``+IN_PLACE_ORDER`` (``ascending``,
+``descending`` or ``random``), and a test can set both fields of the host
+model directly. Every later one-link plan starts from the tree that the
+in-place edits left.
+
 For churn on the full public table the planner rebuilds only the subtree of
 the lowest upper-level bucket above the route that can take the result, and
 falls back to a rebuild of the whole VRF when none can. ``check_tree``
@@ -100,8 +115,10 @@ checks the form rules of each bucket and the tree invariants in the host
 model's self-test and in the capacity and churn tests.
 
 The host also applies its writes to a copy of the memories and can walk
-that copy as the pipeline does. The walk serves the host model's self-test
-and the check of the host images after churn. It is not the reference.
+that copy as the pipeline does, as it stands or as it stood before the last
+change. The walk serves the host model's self-test, the check of the host
+images after churn and the groups of in-place changes (`Change windows`_).
+It is not the reference.
 
 AXI driver and command path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -154,20 +171,34 @@ Change windows
 
 The host sequence opens a change window before the first write of a change
 and closes it after ENGINE busy clears. A key accepted in the window may get
-either the old or the new route set's answer and nothing else. Two more
-checks follow from the single link write:
+either the old or the new route set's answer and nothing else, and an address
+that got the new answer may never get the old one again (switch once).
 
-* An address that got the new answer may never get the old one again
-  (switch once).
-* No key accepted after the first key that got a new answer may get an old
-  one, whatever its address.
+A change with one link write switches every address at the link, so no key
+accepted after the first key that got a new answer may get an old one,
+whatever its address. A window opened as exact, with the sink always ready,
+also finds its link cycle. The slot cycles are then exactly the cycles in
+which ``key_ready_o`` is low, so the last one in the window is the link. Keys
+accepted before it must get the old answer and keys after it the new one.
+Under sink backpressure a low ``key_ready_o`` can also mean a full result
+queue, so the churn windows are not exact and keep only the checks above.
 
-A window opened as exact, with the sink always ready, also finds its link
-cycle. The slot cycles are then exactly the cycles in which ``key_ready_o``
-is low, so the last one in the window is the link. Keys accepted before it
-must get the old answer and keys after it the new one. Under sink
-backpressure a low ``key_ready_o`` can also mean a full result queue, so the
-churn windows are not exact and keep only the first two checks.
+A change planned in place has several live writes, and each one switches only
+the addresses whose walks read the word it writes. The host declares these
+writes when it opens the window. The scoreboard then gives each key accepted
+in the window a group, the last write of the change that writes a word read
+by the key's walk in the host's images before or after the change. These
+rules apply to such a window in place of the link rules:
+
+* The host's images must give the reference model's old and new answers for
+  the key, and a key whose answer changes must have a group.
+* Within a group, no key accepted after a key that got the new answer may get
+  the old one.
+* In an exact window the slot cycles must equal the writes in number, and the
+  k-th slot cycle is the k-th write. Keys of a group accepted before its
+  write's slot cycle must get the old answer and keys after it the new one.
+
+The group comes from the host's images and never from the design.
 
 Preload
 ~~~~~~~
@@ -304,6 +335,24 @@ list line.
    * - ``route_churn_small``
      - 300 random changes on a 3,000-route VRF and a 30-route VRF loaded
        through the window, sink ready in 75 % of cycles
+   * - ``route_churn_in_place``
+     - ``route_churn_small`` with 1,000 changes, half of them tried in place
+       in random order, so the one-link plans also start from trees that
+       in-place edits left. Few of its edits change the default route of
+       another bucket
+   * - ``route_in_place_defaults``
+     - 1,500 /48 routes and ::/0 in one VRF, 86 route buckets below the /48s'
+       /32. A /8 and a /16 above them announced, the /16's next hop changed
+       and both withdrawn, in ascending, descending and random order, then
+       ::/0 withdrawn and announced again. Each of the 17 changes rewrites 87
+       buckets in place in an exact window, with keys aimed at every route
+       bucket
+   * - ``route_in_place_churn``
+     - 400 random edits of 2,000 routes nested in 24 /32 blocks under one
+       /16, half of them tried in place in random order, with the sink always
+       ready and 70 % ready in turns of 25 changes. In the last run
+       (``python3 dv/run_tests.py route_in_place_churn``) 41 changes rewrote
+       several buckets in place, 23 of them in exact windows
    * - ``route_throughput``
      - Keys per cycle with no updates, and with one slot command every 64
        cycles in rotation over bucket writes to all four levels, VRF writes,
