@@ -338,8 +338,9 @@ list line.
    * - ``route_churn_in_place``
      - ``route_churn_small`` with 1,000 changes, half of them tried in place
        in random order, so the one-link plans also start from trees that
-       in-place edits left. Few of its edits change the default route of
-       another bucket
+       in-place edits left. Its table has few nested routes, so in the last
+       run (``python3 dv/run_tests.py route_churn_in_place``) 456 changes were
+       planned in place and only one of them rewrote several buckets
    * - ``route_in_place_defaults``
      - 1,500 /48 routes and ::/0 in one VRF, 86 route buckets below the /48s'
        /32. A /8 and a /16 above them announced, the /16's next hop changed
