@@ -198,7 +198,10 @@ rules apply to such a window in place of the link rules:
   k-th slot cycle is the k-th write. Keys of a group accepted before its
   write's slot cycle must get the old answer and keys after it the new one.
 
-The group comes from the host's images and never from the design.
+The group comes from the host's images and never from the design. Without an
+exact window only the order of keys within a group is checked, so a key given
+the group of a neighbouring write is caught only when keys of both groups are
+accepted between the two writes.
 
 Preload
 ~~~~~~~
