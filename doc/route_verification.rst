@@ -774,6 +774,31 @@ test bugs, and each was caught:
        ``KeyIndexInRange_A`` of level 1. The three preloaded ones passed,
        because the preload writes the VRF entries past the fault. The 13 flop
        twins passed
+   * - The in-place planner writes one affected route-level bucket with its
+       old default route
+     - ``route_in_place_defaults`` failed: the host images disagreed with the
+       reference for the keys of that bucket. With the host image check
+       removed as well, keys got the old answer after their write's slot
+   * - The in-place planner leaves one affected bucket unwritten
+     - Failed on the host image check. With that check removed as well, the
+       window check failed with keys whose answer changed and whose walk no
+       write of the change reaches
+   * - Each key's group is taken from the next write of the change
+     - ``route_in_place_defaults`` and ``route_in_place_churn`` failed in
+       their exact windows (new answer before its slot). With exact windows
+       turned off, ``route_in_place_defaults`` still failed on two keys and
+       ``route_in_place_churn`` passed, which is the limit of the order check
+       named in `Change windows`_
+   * - The writes are sent in the reverse of the declared order
+     - Failed on the slot cycle check of every exact window
+   * - The first affected bucket is rewritten at the end of the change with
+       its old image and then its new one
+     - Both in-place tests failed, with and without exact windows (old after
+       new in a group, answers switched back)
+   * - The old window rule (no old answer after any new one) applied to a
+       change of several in-place writes
+     - A correct run failed on thousands of keys, which shows that rule is
+       wrong for such changes
 
 The mutants of ``dv/mutants/route_mutants.tsv`` are one-line faults in the
 RTL, run by ``make mutants``.
