@@ -59,11 +59,9 @@ module cay_route_frontend
   cay_route_walk_t                        walk_q;
 
   // VRF table slot
-  logic                                   slot_clk;
   cay_route_slot_t                        slot_q;
   cay_route_vrf_entry_t                   slot_data_q;
-  logic                                   pending_d;
-  logic                                   pending_q;
+  logic                                   slot_pending;
   logic                                   slot_access;
   logic                                   slot_write;
   logic                                   slot_access_q;
@@ -130,46 +128,34 @@ module cay_route_frontend
     end
   end
 
-  // Hold the slot beside the VRF table
-  cay_clock_gate u_slot_gate (
+  // Hold the slot beside the VRF table, taken when its marker leaves the skid stage
+  cay_route_slot_reg #(
+      .DataBits (VrfEntryBits),
+      .Words    (VrfCount),
+      .MarkerAge(0),
+      .ResetData(1'b1)
+  ) u_slot (
       .clk_i    (clk_i),
-      .en_i     (slot_load_i),
+      .rst_ni   (rst_ni),
       .test_en_i(test_en_i),
-      .clk_o    (slot_clk)
+      .load_i   (slot_load_i),
+      .slot_i   (slot_i),
+      .data_i   (slot_data_i),
+      .marker_i (skid_slot_q),
+      .take_o   (slot_access),
+      .slot_o   (slot_q),
+      .data_o   (slot_data_q),
+      .pending_o(slot_pending)
   );
 
-  always_ff @(posedge slot_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_q      <= '0;
-      slot_data_q <= '0;
-    end else begin
-      slot_q      <= slot_i;
-      slot_data_q <= slot_data_i;
-    end
-  end
-
-  // Take the slot when its marker leaves the skid stage
-  assign slot_access = skid_slot_q && pending_q && !slot_access_q;
-  assign slot_write  = slot_q.op == SlotWrite;
-
-  always_comb begin
-    pending_d = pending_q;
-    if (slot_access_q) begin
-      pending_d = 1'b0;
-    end
-    if (slot_load_i) begin
-      pending_d = 1'b1;
-    end
-  end
+  assign slot_write = slot_q.op == SlotWrite;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q     <= 1'b0;
       slot_access_q <= 1'b0;
       slot_done_q   <= 1'b0;
       read_done_q   <= 1'b0;
     end else begin
-      pending_q     <= pending_d;
       slot_access_q <= slot_access;
       slot_done_q   <= slot_access_q;
       read_done_q   <= slot_access_q && !ram_we_q;
@@ -307,12 +293,8 @@ module cay_route_frontend
   `CAY_ASSERT_KNOWN(SlotControlKnown_A, {slot_load_i, vrf_clear_i, slot_done_o})
   `CAY_ASSERT(SlotReqPulse_A, slot_req_i |=> !slot_req_i)
   `CAY_ASSERT(ReadyLowInSlot_A, grant_q |-> !key_ready_o)
-  `CAY_ASSERT(NoLoadWhilePending_A, slot_load_i |-> !pending_q)
-  `CAY_ASSERT(LoadOpKnown_A, slot_load_i |-> (slot_i.op inside {SlotWrite, SlotRead}))
-  `CAY_ASSERT(SlotHeldWhilePending_A, pending_q && $past(pending_q) |-> $stable
-                                      ({slot_q, slot_data_q}))
-  `CAY_ASSERT(SlotIndexInRange_A, pending_q |-> (slot_q.index < BucketIndexWidth'(VrfCount)))
   `CAY_ASSERT(SlotDoneAfterAccess_A, slot_done_o == $past(slot_access_q))
+  `CAY_ASSERT(DoneAfterTake_A, slot_done_o |-> !slot_pending)
   `CAY_ASSERT(ReadDataQuiet_A, !slot_done_o |-> (read_data_o == '0))
   `CAY_ASSERT(ClearBeforeInit_A, vrf_clear_i |-> !init_done_i)
 

@@ -82,111 +82,83 @@ module cay_route_level
   // than this many cycles after the load. Older markers still in flight
   // belong to an earlier command and must not take the new slot.
   localparam int unsigned ArmCycles = walk_offset(Table);
-  localparam int unsigned ArmWidth = $clog2(ArmCycles + 1);
 
   // Slot register
-  logic                                                         slot_clk;
-  cay_route_slot_op_e                                           slot_op_q;
-  logic               [BucketIndexWidth-1:0]                    slot_index_q;
-  logic               [        WordBits-1:0]                    slot_data_q;
-  logic                                                         pending_q;
-  logic               [        ArmWidth-1:0]                    arm_count_q;
-  logic                                                         slot_armed;
-  logic                                                         slot_take;
+  cay_route_slot_t                                           slot_q;
+  logic            [        WordBits-1:0]                    slot_data_q;
+  logic                                                      slot_pending;
+  logic                                                      slot_take;
 
   // Address stage
-  logic                                                         key_read;
-  logic                                                         access;
-  logic               [BucketIndexWidth-1:0]                    access_index;
-  logic               [   RowIndexWidth-1:0]                    access_row;
-  logic               [   WordAddrWidth-1:0]                    access_word;
-  logic                                                         access_slot_write;
-  logic               [            Rows-1:0]                    row_enable;
-  logic                                                         slot_write_q;
-  logic                                                         slot_read_q;
+  logic                                                      key_read;
+  logic                                                      access;
+  logic            [BucketIndexWidth-1:0]                    access_index;
+  logic            [   RowIndexWidth-1:0]                    access_row;
+  logic            [   WordAddrWidth-1:0]                    access_word;
+  logic                                                      access_slot_write;
+  logic            [            Rows-1:0]                    row_enable;
+  logic                                                      slot_write_q;
+  logic                                                      slot_read_q;
 
   // Macro access
-  logic               [            Rows-1:0]                    macro_row;
-  logic               [            Rows-1:0]                    macro_write;
-  logic               [            Rows-1:0][WordAddrWidth-1:0] macro_word;
-  logic                                                         access_write;
-  logic                                                         access_slot_read;
-  logic               [            Rows-1:0][     WordBits-1:0] row_data;
-  logic               [            Rows-1:0]                    read_row_q;
-  logic                                                         write_done_q;
-  logic                                                         read_done;
+  logic            [            Rows-1:0]                    macro_row;
+  logic            [            Rows-1:0]                    macro_write;
+  logic            [            Rows-1:0][WordAddrWidth-1:0] macro_word;
+  logic                                                      access_write;
+  logic                                                      access_slot_read;
+  logic            [            Rows-1:0][     WordBits-1:0] row_data;
+  logic            [            Rows-1:0]                    read_row_q;
+  logic                                                      write_done_q;
+  logic                                                      read_done;
 
   // Compare stage
-  logic               [        WordBits-1:0]                    word;
-  logic                                                         word_valid;
-  cay_route_walk_t                                              record;
-  logic                                                         compare_read;
-  logic               [         Entries-1:0]                    match;
-  logic                                                         parity_error;
-  logic                                                         compare_clk;
-  cay_route_walk_t                                              record_q;
-  logic                                                         select_read_q;
-  logic               [         Entries-1:0]                    match_q;
-  logic                                                         parity_error_q;
-  logic               [         Entries-1:0][  LengthWidth-1:0] length_q;
-  logic               [         Entries-1:0][ PayloadWidth-1:0] payload_q;
+  logic            [        WordBits-1:0]                    word;
+  logic                                                      word_valid;
+  cay_route_walk_t                                           record;
+  logic                                                      compare_read;
+  logic            [         Entries-1:0]                    match;
+  logic                                                      parity_error;
+  logic                                                      compare_clk;
+  cay_route_walk_t                                           record_q;
+  logic                                                      select_read_q;
+  logic            [         Entries-1:0]                    match_q;
+  logic                                                      parity_error_q;
+  logic            [         Entries-1:0][  LengthWidth-1:0] length_q;
+  logic            [         Entries-1:0][ PayloadWidth-1:0] payload_q;
 
   // Select stage
-  logic                                                         found;
-  logic               [     LengthWidth-1:0]                    found_length;
-  logic               [    PayloadWidth-1:0]                    found_payload;
-  cay_route_walk_t                                              walk_d;
-
-  // Load the slot register only with a command
-  cay_clock_gate u_slot_gate (
-      .clk_i    (clk_i),
-      .en_i     (slot_load_i),
-      .test_en_i(test_en_i),
-      .clk_o    (slot_clk)
-  );
-
-  always_ff @(posedge slot_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_op_q    <= SlotNone;
-      slot_index_q <= '0;
-    end else begin
-      slot_op_q    <= slot_i.op;
-      slot_index_q <= slot_i.index;
-    end
-  end
-
-  always_ff @(posedge slot_clk) begin
-    slot_data_q <= slot_data_i;
-  end
+  logic                                                      found;
+  logic            [     LengthWidth-1:0]                    found_length;
+  logic            [    PayloadWidth-1:0]                    found_payload;
+  cay_route_walk_t                                           walk_d;
 
   // Hold the slot until a marker admitted after the load takes it
-  assign slot_armed = (arm_count_q == ArmWidth'(ArmCycles));
-  assign slot_take  = walk_i.slot && pending_q && slot_armed;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q   <= 1'b0;
-      arm_count_q <= ArmWidth'(ArmCycles);
-    end else if (slot_load_i) begin
-      pending_q   <= 1'b1;
-      arm_count_q <= '0;
-    end else begin
-      if (slot_take) begin
-        pending_q <= 1'b0;
-      end
-      if (!slot_armed) begin
-        arm_count_q <= arm_count_q + 1'b1;
-      end
-    end
-  end
+  cay_route_slot_reg #(
+      .DataBits (WordBits),
+      .Words    (Buckets),
+      .MarkerAge(ArmCycles),
+      .ResetData(1'b0)
+  ) u_slot (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(test_en_i),
+      .load_i   (slot_load_i),
+      .slot_i   (slot_i),
+      .data_i   (slot_data_i),
+      .marker_i (walk_i.slot),
+      .take_o   (slot_take),
+      .slot_o   (slot_q),
+      .data_o   (slot_data_q),
+      .pending_o(slot_pending)
+  );
 
   // Address the bucket of a key that reads this level, or the slot's
   assign key_read = walk_i.key && !walk_i.done && (walk_i.target == Table);
   assign access = key_read || slot_take;
-  assign access_index = slot_take ? slot_index_q : walk_i.index;
+  assign access_index = slot_take ? slot_q.index : walk_i.index;
   assign access_row = access_index[BucketIndexWidth-1:WordAddrWidth];
   assign access_word = access_index[WordAddrWidth-1:0];
-  assign access_slot_write = slot_take && (slot_op_q == SlotWrite);
+  assign access_slot_write = slot_take && (slot_q.op == SlotWrite);
 
   for (genvar r = 0; r < Rows; r++) begin : gen_row_enable
     assign row_enable[r] = access && (access_row == RowIndexWidth'(r));
@@ -198,7 +170,7 @@ module cay_route_level
       slot_read_q  <= 1'b0;
     end else begin
       slot_write_q <= access_slot_write;
-      slot_read_q  <= slot_take && (slot_op_q == SlotRead);
+      slot_read_q  <= slot_take && (slot_q.op == SlotRead);
     end
   end
 
@@ -557,11 +529,7 @@ module cay_route_level
   end
 
   // Check the slot protocol
-  `CAY_ASSERT(LoadHasOperation_A,
-              slot_load_i |-> (slot_i.op == SlotWrite) || (slot_i.op == SlotRead))
-  `CAY_ASSERT(SlotIndexInRange_A, pending_q |-> 32'(slot_index_q) < Buckets)
-  `CAY_ASSERT(MarkerTakesSlot_A, slot_take |=> !pending_q && (slot_write_q || slot_read_q))
-  `CAY_ASSERT(PendingClearsByMarker_A, $fell(pending_q) |-> $past(slot_take))
+  `CAY_ASSERT(MarkerTakesSlot_A, slot_take |=> slot_write_q || slot_read_q)
   `CAY_ASSERT(AccessFromMarker_A, access_write || access_slot_read |-> $past
                                   (slot_take, LatAddress + FanoutStages))
 
@@ -603,9 +571,9 @@ module cay_route_level
   end
 
   `CAY_ASSERT(LoadWhenIdle_A, slot_load_i |-> !slot_busy_q || slot_done_o)
-  `CAY_ASSERT(DoneOncePerLoad_A, slot_done_o |-> slot_busy_q && !pending_q)
+  `CAY_ASSERT(DoneOncePerLoad_A, slot_done_o |-> slot_busy_q && !slot_pending)
   `CAY_ASSERT(SlotHeldUnderMarker_A, slot_busy_q && !slot_done_o && !test_en_i |=> $stable
-                                     ({slot_op_q, slot_index_q, slot_data_q}))
+                                     ({slot_q, slot_data_q}))
   `CAY_ASSERT(AccessOnlyWhenBusy_A, access_write || access_slot_read |-> slot_busy_q)
 `endif
 
@@ -614,7 +582,6 @@ module cay_route_level
   `CAY_COVER(KeyParityError_C, select_read_q && parity_error_q)
   `CAY_COVER(SlotWrite_C, access_write)
   `CAY_COVER(SlotRead_C, access_slot_read)
-  `CAY_COVER(OldMarkerPassed_C, walk_i.slot && pending_q && !slot_armed)
   `CAY_COVER(BackToBackReads_C, key_read && $past(key_read))
 
 endmodule

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -I . --top cay_route_frontend_props cay_route_pkg.sv cay_clock_gate.sv cay_sram_array.sv cay_sram_sp.sv cay_delay_line.sv cay_route_frontend.sv cay_formal_count.sv cay_route_frontend_props.sv
+read_slang -D FORMAL -D SYNTHESIS -I . --top cay_route_frontend_props cay_route_pkg.sv cay_clock_gate.sv cay_sram_array.sv cay_sram_sp.sv cay_delay_line.sv cay_route_slot_reg.sv cay_route_frontend.sv cay_formal_count.sv cay_route_frontend_props.sv
 prep -top cay_route_frontend_props
 # Leave the VRF table read data free, because no property reads the stored entries
 cutpoint cay_sram_sp*
@@ -19,6 +19,7 @@ formalff -declockgate
 ../../rtl/cay_sram_array.sv
 ../../rtl/cay_sram_sp.sv
 ../../rtl/cay_delay_line.sv
+../../rtl/cay_route_slot_reg.sv
 ../../rtl/cay_route_frontend.sv
 cay_formal_reset.svh
 cay_formal_count.sv
