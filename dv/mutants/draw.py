@@ -30,7 +30,7 @@ BLOCK_UNITS["acl"] = {
 BLOCK_UNITS["route"] = {
     "frontend": (["cay_route_frontend.sv"],
                  "route_basic+route_throughput+route_parity_errors+route_reset_traffic"),
-    "level": (["cay_route_level.sv", "cay_route_match.sv"],
+    "level": (["cay_route_level.sv", "cay_route_slot_reg.sv", "cay_route_match.sv"],
               "route_basic+route_churn_small+route_parity_errors+route_readback"),
     "result": (["cay_route_result.sv"], "route_basic+route_throughput+route_parity_errors"),
     "engine": (["cay_route_engine.sv", "cay_route_form_check.sv"],
