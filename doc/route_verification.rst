@@ -498,9 +498,9 @@ them pass in ``make test``.
    * - RL2
      - Two slot commands in flight overwrite a slot register under its
        marker, and reads complete out of order
-     - ``route_slot_back_to_back``, and the assertion in ``cay_route_level``
-       and ``cay_route_frontend`` that a slot register never changes under
-       its marker
+     - ``route_slot_back_to_back``, and the assertions in
+       ``cay_route_slot_reg`` and ``cay_route_level`` that a slot register
+       never changes under its marker
    * - RL3
      - A dropped DATA word leaves a stale word in the staging buffer that the
        form check cannot see
