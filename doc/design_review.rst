@@ -412,9 +412,10 @@ and the capacity shapes were recomputed and found sound.
        table, so read-back data arrives in command order, with a read-back
        valid bit.
      - ``route_slot_back_to_back`` (back-to-back slot commands to one level,
-       READ pairs across levels), and the assertion in ``cay_route_level``
-       and ``cay_route_frontend`` that a slot register never changes under
-       its marker
+       READ pairs across levels), and the assertions that a slot register
+       never changes while its command is pending (``cay_route_slot_reg``,
+       in the front end and every level) or under its marker
+       (``cay_route_level``)
    * - RL3
      - The host streams a new route-level bucket (64 DATA and a
        WRITE_BUCKET) and then its link. The FIFO fills and DATA 5 is dropped

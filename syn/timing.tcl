@@ -172,7 +172,7 @@ if {$top eq "cay_acl"} {
   # Name the steps of each level
   foreach level {u_level1 u_level2 u_level3 u_route} {
     set level_macros [get_cells -quiet $level/*/* -filter "ref_name =~ fake*"]
-    set level_cells [leaf_cells $level/*]
+    set level_cells [concat [leaf_cells $level/*] [leaf_cells $level/u_slot/*]]
     named_path "$level macro data" $level_macros $clocked
     named_path "$level to macros" $level_cells $level_macros
     named_path "$level logic" $level_cells $level_cells

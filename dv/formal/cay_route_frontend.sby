@@ -6,9 +6,10 @@ abc pdr
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS -I . --top cay_route_frontend_props cay_route_pkg.sv cay_clock_gate.sv cay_sram_array.sv cay_sram_sp.sv cay_delay_line.sv cay_route_slot_reg.sv cay_route_frontend.sv cay_formal_count.sv cay_route_frontend_props.sv
+# Leave the VRF table read data free, because no property reads the stored entries. The
+# cut names the read data wire, because read_slang flattens the design into one module.
+cutpoint w:u_frontend.u_vrf_table.u_array.rdata_o
 prep -top cay_route_frontend_props
-# Leave the VRF table read data free, because no property reads the stored entries
-cutpoint cay_sram_sp*
 flatten
 formalff -declockgate
 

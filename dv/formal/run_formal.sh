@@ -39,6 +39,11 @@ run_proof() {
   if [ "$code" -ne 0 ] && [ "$verdict" = "PASS" ]; then
     verdict="ERROR"
   fi
+
+  # Fail a proof whose script selects nothing, such as a cut that no longer names a wire
+  if [ "$verdict" = "PASS" ] && grep -q "did not match any" "$work/$name/model/design.log" 2> /dev/null; then
+    verdict="EMPTYSEL"
+  fi
   printf '%s %s %s\n' "$name" "$verdict" "$seconds" > "$work/$name.verdict"
   printf '%-20s %-8s %5d s\n' "$name" "$verdict" "$seconds"
 }
