@@ -495,7 +495,11 @@ reported:
 
 A cut replaces the outputs of a submodule with free inputs (Yosys
 ``cutpoint``), so the proof holds for every value that the submodule could
-return.
+return. ``read_slang`` flattens the design into one module, so each cut names
+the submodule's output wires (the two ``ok_o`` of the form checks, the read
+data of the VRF table array), not the module. ``make formal`` fails a proof
+whose script selects nothing, so a cut that no longer names a wire cannot
+pass unnoticed.
 
 Route register window
 ~~~~~~~~~~~~~~~~~~~~~
