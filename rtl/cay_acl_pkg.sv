@@ -351,14 +351,17 @@ package cay_acl_pkg;
   } cay_status_t;
 
   localparam int unsigned StatusWidth = $bits(cay_status_t);
-  // Command errors halt the engine, an epoch fault does not
-  localparam cay_status_t CommandErrorMask = '{
-      epoch_fault: 1'b0,
-      discarded: 1'b1,
-      range: 1'b1,
-      invalid: 1'b1,
-      overflow: 1'b1
-  };
+  // Command errors halt the engine, an epoch fault does not. The mask is built by a
+  // function because Icarus, which runs the gate-level reset check, cannot parse a
+  // struct pattern with member names.
+  function automatic cay_status_t command_error_mask();
+    cay_status_t mask;
+    mask = '1;
+    mask.epoch_fault = 1'b0;
+    return mask;
+  endfunction
+
+  localparam cay_status_t CommandErrorMask = command_error_mask();
 
   // Pipeline control that travels with every key or slot marker
   typedef struct packed {
