@@ -145,6 +145,7 @@ module cay_acl_tb
   `include "cay_acl_tb_classify.svh"
   `include "cay_acl_tb_tests_small.svh"
   `include "cay_acl_tb_tests_spec.svh"
+  `include "cay_acl_tb_tests_trie_slot.svh"
 
   // Reset, held for a few cycles and released after a clock edge
   task automatic apply_reset(int unsigned hold = 5);

@@ -940,6 +940,7 @@
       default: begin
         if (name.substr(0, 3) == "axi_") run_axi_test(name);
         else if (name.substr(0, 4) == "spec_") run_spec_test(name);
+        else if (name.substr(0, 4) == "trie_") run_trie_slot_test(name);
         else run_churn_test(name);
       end
     endcase
