@@ -320,8 +320,8 @@
                          chain_target_name(d, target), slot_cycle));
       end
     end
-    note($sformatf("%0d in-place writes, %0d with aimed keys just before and after the slot", writes,
-                   flanked));
+    note($sformatf("%0d in-place writes, %0d with aimed keys just before and after the slot",
+                   writes, flanked));
   endtask
 
   // Write the next-epoch root under keys, then FLIP to it
