@@ -240,8 +240,13 @@
     if (target >= ChainResultBase) roles.push_back(target - ChainResultBase);
   endfunction
 
+  function automatic string chain_dir_name(int unsigned d);
+    if (d == 0) return "destination";
+    return "source";
+  endfunction
+
   function automatic string chain_target_name(int unsigned d, int unsigned target);
-    string dir = (d == 0) ? "destination" : "source";
+    string dir = chain_dir_name(d);
     if (target < StageCount) return $sformatf("%s stage %0d node", dir, target);
     if (target == ChainLeaf) return $sformatf("%s leaf word", dir);
     return $sformatf("%s result %0d", dir, chain_result[target-ChainResultBase]);
@@ -286,8 +291,7 @@
     int unsigned flanked = 0;
     int unsigned writes = 0;
 
-    note($sformatf("%s chain: in-place rewrites exact at their slots", (d == 0) ? "destination" :
-                   "source"));
+    note($sformatf("%s chain: in-place rewrites exact at their slots", chain_dir_name(d)));
     for (int unsigned target = 1; target < ChainTargets; target++) begin
       chain_target_roles(target, roles);
       trie_aim(d, roles);
@@ -329,9 +333,10 @@
     cay_axi_write_t q[$];
     cay_rule_set cut_set;
     int unsigned roles[$];
+    int unsigned flanked = 0;
     longint unsigned flanked_before;
 
-    note($sformatf("%s root: next-epoch writes and FLIPs", (d == 0) ? "destination" : "source"));
+    note($sformatf("%s root: next-epoch writes and FLIPs", chain_dir_name(d)));
     chain_target_roles(1, roles);
     trie_aim(d, roles);
     cut_set = chain_cut_set(set, d, roles);
@@ -348,14 +353,16 @@
       stream(q);
       wait_engine_idle();
       arm_slot_on_cmd = 1'b0;
-      if (source_gap_percent == 0)
-        check(trie_flanked > flanked_before,
-              $sformatf("root slot in cycle %0d without aimed keys on both sides", slot_cycle));
+      if (trie_flanked > flanked_before) flanked++;
+      else if (source_gap_percent == 0)
+        fail($sformatf("root slot in cycle %0d without aimed keys on both sides", slot_cycle));
       wait_cycles($urandom_range(50, 120));
 
       // Flip to the written root
       run_update(no_writes, no_writes, cut ? cut_set : set);
     end
+    note($sformatf("4 root writes and FLIPs, %0d root slots with aimed keys on both sides",
+                   flanked));
   endtask
 
   // Push the writes of a make-before-break switch from chain "from" to chain "to"
