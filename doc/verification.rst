@@ -204,6 +204,20 @@ gate-level netlist of that build must pass.
    * - ``acl_slot_adjacent``
      - Keys in the cycles around a slot that rewrites the action, result
        entry or rule they read. No trie word or root is rewritten
+   * - ``acl_trie_slot_adjacent``
+     - Keys on two /128 hosts around every slot that writes a word on their
+       path, in each trie of the build. Each path is one bitmap node in
+       every stage from 1 to 15, a leaf word in stage 15 and three result
+       entries. Each node, the leaf word and each result entry is cut in
+       place and then restored, and the expected rule changes at the slot.
+       The next epoch's root is cut and restored four times, each time
+       followed by a FLIP, and no key sees it before its FLIP. Two
+       make-before-break switches to a second copy of the path then delete
+       one host and add it back. Ahead of each FLIP every old word is
+       rewritten valid in the current epoch only, and the retire writes
+       follow behind it. The in-place cuts change words that the current
+       epoch uses, which the host must not do, because only such a change
+       shows which keys a write reaches
    * - ``acl_counters``
      - Exact counts, READ-clear at every offset, counter cleared before an
        index is reused
@@ -373,8 +387,8 @@ build.
      - Exact
    * - Keys before a slot see the old entry and keys after it the new one
        (Where requests meet)
-     - ``acl_slot_adjacent``, ``acl_counters``. Trie words and roots only in
-       ``trie_unit``
+     - ``acl_slot_adjacent``, ``acl_trie_slot_adjacent`` (trie words,
+       results and roots), ``acl_counters``
      - Exact
    * - Command codes, invalid and range errors, absent tables, halt and
        discard, recovery (Errors)
@@ -640,7 +654,7 @@ missing.
    * - Valid bits for two epochs on trie words, results and rules, writes in
        the next epoch only, one key slot per write
      - ``make test``, ``acl_spec_epoch_bits``, ``acl_spec_slot_timing``,
-       ``acl_slot_adjacent`` and ``trie_unit``
+       ``acl_slot_adjacent``, ``acl_trie_slot_adjacent`` and ``trie_unit``
      - Met
    * - FLIP, drain of the old epoch's keys through any backpressure, then
        retire
@@ -727,10 +741,12 @@ missing.
    * - A write to a node that a key reads in the same cycle
      - ``make test``. ``trie_unit`` rewrites nodes, leaf records, results
        and roots on a key's path with keys up to two cycles either side of
-       the slot. ``acl_slot_adjacent`` writes actions, results and rules
-     - Met in the trie testbench. No top-level test writes a trie word or
-       root under keys that read it (Known issues, Slot write under a key at
-       the top level)
+       the slot. ``acl_trie_slot_adjacent`` and its smallest-build variant
+       rewrite a node in every stage, a leaf word, results and roots of each
+       trie with keys on their path in the cycles before and after the slot.
+       ``acl_slot_adjacent`` writes actions, results and rules
+     - Met. Only one path per trie is rewritten at the top level (Known
+       issues, Slot write under a key at the top level)
    * - Reset in mid-traffic (the block has one clock domain and one reset)
      - ``make test``, ``acl_reset_traffic`` (in traffic, in an update and in
        a drain), ``acl_axi_reset`` and ``acl_spec_reset_values``
@@ -894,7 +910,9 @@ the design. The first two were run with ``python3 dv/run_tests.py
 before the registered AXI channels, where the test checked 3,181 results.
 The third was run with ``python3 dv/run_tests.py --no-coverage match_unit``
 on a copy of a tree with the rule entry and the match testbench of release
-1.1.
+1.1. The fourth was run with ``python3 dv/run_tests.py
+"acl_trie_slot_adjacen[t]" "acl_slot_adjacen[t]"`` on a copy of the tree
+that added ``acl_trie_slot_adjacent``.
 
 .. list-table::
    :header-rows: 1
@@ -924,6 +942,16 @@ on a copy of a tree with the rule entry and the match testbench of release
        entry's value and care flops (the first at cycle 2,356), and the
        first retire copy (cycle 3,313) clocked those of all 2,048 entries,
        where the test stopped at its error limit
+   * - Root write into both epochs
+     - ``cay_trie_root`` stores a WRITE in both of its copies instead of the
+       next epoch's only, so keys of the current epoch see a new root before
+       its FLIP
+     - ``acl_trie_slot_adjacent`` failed with 2,276 mismatches in 21,504
+       results, the first on a key accepted in cycle 13,762, after the slot
+       of the first destination root write and in the old epoch (rule 10 of
+       the cut root seen where the model expected rule 5).
+       ``acl_slot_adjacent``, which writes its root only before its first
+       FLIP, passed
 
 Preloaded tables
 ----------------
