@@ -161,11 +161,12 @@ Targets and checks
        of the four capacity shapes (``acl_capacity_min``, one host per /64)
        runs in it, and ``frontend_unit`` has no smallest-build variant.
    * - Slot write under a key at the top level
-     - A write to a node that a key reads in the same cycle is shown only in
-       ``trie_unit``, on nodes, leaf records, results and roots.
-       ``acl_slot_adjacent`` rewrites actions, result entries and rules under
-       keys, but no top-level test rewrites a trie word or a root that keys
-       are reading.
+     - ``acl_trie_slot_adjacent`` rewrites one path per trie under keys that
+       read it: a node without skip bytes in each stage, leaf record 3 of one
+       leaf word, three result entries and the root. Skip bytes, child
+       indices that count several set bits and the other leaf records are
+       not rewritten under keys at the top level, and no top-level test runs
+       on the macro build.
    * - Layouts of release 1.0
      - ``cay_key_frontend``, ``cay_resolve``, ``cay_trie_root`` and
        ``cay_trie_stage`` are laid out on their release 1.0 netlists only.
