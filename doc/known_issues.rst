@@ -157,7 +157,7 @@ Targets and checks
        CI because each costs two to three minutes of CPU time. Each passed
        once on the RTL of revision 1.1. No test runs them.
    * - Smallest build and the full suite
-     - The smallest build runs 42 of the 45 default top-level tests. Only one
+     - The smallest build runs 43 of the 46 default top-level tests. Only one
        of the four capacity shapes (``acl_capacity_min``, one host per /64)
        runs in it, and ``frontend_unit`` has no smallest-build variant.
    * - Slot write under a key at the top level

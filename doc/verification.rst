@@ -675,7 +675,7 @@ missing.
        one option left out)
    * - The smallest build runs the full suite
      - ``make test``, the ``_min`` tests
-     - Partly met. 42 of the 45 default top-level tests run in it. Three of
+     - Partly met. 43 of the 46 default top-level tests run in it. Three of
        the four capacity shapes run in the default build only, and
        ``frontend_unit`` has no smallest-build variant (Known issues,
        Smallest build and the full suite)

@@ -329,7 +329,7 @@ The release carries deviations and misses, each with its reason in
 `doc/known_issues.rst`. Among them: the trie root is held in flops rather
 than SRAM, the layouts of the units that 1.1 maps differently are those of
 1.0, the builds that leave out one option alone are linted and elaborated
-but not simulated, the smallest build runs 42 of the 45 default top-level
+but not simulated, the smallest build runs 43 of the 46 default top-level
 tests, the gate-level checks run on the `small` build of release 1.0 only,
 the logic around the array's banks and the tries' stages and the top level
 are in no layout run, and CI on two cores misses its half-hour aim.
