@@ -7,13 +7,27 @@ cay_route_ref ref_model;
 // Source controls
 bit source_on = 1'b0;
 int unsigned source_gap_percent = 0;
+int unsigned source_withdraw_percent = 0;
+int unsigned source_spread_percent = 0;
 int unsigned source_vrfs[$];
 route_t source_pool[int unsigned][$];
+int unsigned source_pool_vrfs[$];
 cay_route_key_t key_script[$];
 logic [TagWidth-1:0] next_tag = '0;
+bit key_scripted = 1'b0;
 
 // Sink controls
 int unsigned sink_ready_percent = 100;
+
+// Source figures
+longint unsigned source_withdrawn = 0;
+longint unsigned source_changed = 0;
+bit source_vrf_drawn[VrfCount];
+
+initial begin
+  void'($value$plusargs("SOURCE_WITHDRAW=%d", source_withdraw_percent));
+  void'($value$plusargs("SOURCE_SPREAD=%d", source_spread_percent));
+end
 
 // Source and sink figures
 longint unsigned keys_accepted = 0;
@@ -102,10 +116,12 @@ endfunction
 // Reload the source's routes from the reference
 function automatic void source_refresh();
   source_pool.delete();
+  source_pool_vrfs.delete();
   foreach (ref_model.tables[vrf]) begin
     route_t list[$];
     ref_model.tables[vrf].list(list);
     source_pool[vrf] = list;
+    source_pool_vrfs.push_back(vrf);
   end
 endfunction
 
@@ -117,33 +133,62 @@ function automatic void send_key(int unsigned vrf, addr_t addr);
   key_script.push_back(item);
 endfunction
 
-// Next key: scripted first, then drawn from the route set
-function automatic cay_route_key_t draw_key();
+// Random key of the named VRFs, or with the spread knob of any VRF
+function automatic cay_route_key_t draw_random_key();
   cay_route_key_t item;
   int unsigned vrf;
-  if (key_script.size() != 0) item = key_script.pop_front();
-  else begin
-    vrf = source_vrfs.size() ? source_vrfs[$urandom_range(source_vrfs.size()-1)] : 0;
-    item.vrf = VrfWidth'(vrf);
-    if (source_pool.exists(vrf) && source_pool[vrf].size() != 0 && $urandom_range(9) != 0) begin
-      route_t route;
-      route = source_pool[vrf][$urandom_range(source_pool[vrf].size()-1)];
-      item.addr = address_near(route.prefix, route.length, $urandom_range(7));
-    end else item.addr = {$urandom(), $urandom(), $urandom(), $urandom()};
-  end
+  if (source_spread_percent != 0 && $urandom_range(99) < source_spread_percent) begin
+    if (source_pool_vrfs.size() != 0 && $urandom_range(1) == 0)
+      vrf = source_pool_vrfs[$urandom_range(source_pool_vrfs.size()-1)];
+    else vrf = $urandom_range(VrfCount - 1);
+  end else vrf = source_vrfs.size() ? source_vrfs[$urandom_range(source_vrfs.size()-1)] : 0;
+  item.vrf = VrfWidth'(vrf);
+  if (source_pool.exists(vrf) && source_pool[vrf].size() != 0 && $urandom_range(9) != 0) begin
+    route_t route;
+    route = source_pool[vrf][$urandom_range(source_pool[vrf].size()-1)];
+    item.addr = address_near(route.prefix, route.length, $urandom_range(7));
+  end else item.addr = {$urandom(), $urandom(), $urandom(), $urandom()};
   item.tag = next_tag++;
+  source_vrf_drawn[vrf] = 1'b1;
   return item;
 endfunction
 
-// Key source: valid is held until its key is taken
+// Next key: scripted first, then drawn from the route set
+function automatic cay_route_key_t draw_key();
+  cay_route_key_t item;
+  if (key_script.size() == 0) return draw_random_key();
+  item = key_script.pop_front();
+  item.tag = next_tag++;
+  source_vrf_drawn[item.vrf] = 1'b1;
+  return item;
+endfunction
+
+// Key source. A waiting key is held until it is taken, or with the withdraw
+// knob dropped or replaced. A scripted key that is dropped or replaced goes
+// back to the head of the script.
 always @(posedge clk or negedge rst_n) begin : key_source
   if (!rst_n) begin
     key_valid <= 1'b0;
+    key_scripted <= 1'b0;
   end else begin
     bit taken;
+    bit offer;
     taken = key_valid && key_ready;
-    if (taken || !key_valid) begin
-      if (source_on && (source_gap_percent == 0 || $urandom_range(99) >= source_gap_percent)) begin
+    offer = source_on && (source_gap_percent == 0 || $urandom_range(99) >= source_gap_percent);
+    if (key_valid && !taken && source_on && source_withdraw_percent != 0 &&
+        $urandom_range(99) < source_withdraw_percent) begin
+      if (key_scripted) key_script.push_front(key);
+      if ($urandom_range(1) == 0) begin
+        key_valid <= 1'b0;
+        source_withdrawn++;
+      end else begin
+        key <= draw_random_key();
+        source_changed++;
+      end
+      key_scripted <= 1'b0;
+    end else if (taken || !key_valid) begin
+      if (offer) begin
+        key_scripted <= key_script.size() != 0;
         key_valid <= 1'b1;
         key <= draw_key();
       end else key_valid <= 1'b0;
@@ -156,6 +201,21 @@ always @(posedge clk or negedge rst_n) begin : result_sink
   if (!rst_n) result_ready <= 1'b0;
   else result_ready <= sink_ready_percent >= 100 || $urandom_range(99) < sink_ready_percent;
 end
+
+function automatic void stream_report();
+  int unsigned vrf_count;
+  vrf_count = 0;
+  foreach (source_vrf_drawn[vrf]) vrf_count += source_vrf_drawn[vrf];
+  note($sformatf(
+       "key source: keys drawn for %0d VRFs, %0d waiting keys withdrawn and %0d replaced",
+       vrf_count,
+       source_withdrawn,
+       source_changed
+       ));
+  if (source_withdraw_percent != 0)
+    check(source_withdrawn != 0 && source_changed != 0,
+          "withdraw knob set but no waiting key was withdrawn and replaced");
+endfunction
 
 // Change windows, declared by the host around each change
 function automatic int unsigned window_open(bit exact);
@@ -539,6 +599,7 @@ task automatic drain(int unsigned max_cycles = 20000);
 endtask
 
 function automatic void sb_report();
+  stream_report();
   note($sformatf(
        "scoreboard: %0d keys, %0d results (HIT %0d, NO_ROUTE %0d, NO_VRF %0d, ERROR %0d), %0d in change windows",
        sb_keys,
