@@ -196,10 +196,64 @@ always @(posedge clk or negedge rst_n) begin : key_source
   end
 end
 
-// Result sink
+// Result sink. With a hold above 1 each ready or stall decision lasts a
+// random 1 to sink_hold_cycles cycles, so the queue fills and drains in runs.
+int unsigned sink_hold_cycles = 1;
+int unsigned sink_hold_left = 0;
+
+initial void'($value$plusargs("SINK_HOLD=%d", sink_hold_cycles));
+
 always @(posedge clk or negedge rst_n) begin : result_sink
-  if (!rst_n) result_ready <= 1'b0;
-  else result_ready <= sink_ready_percent >= 100 || $urandom_range(99) < sink_ready_percent;
+  if (!rst_n) begin
+    result_ready <= 1'b0;
+    sink_hold_left = 0;
+  end else if (sink_ready_percent >= 100) begin
+    result_ready <= 1'b1;
+    sink_hold_left = 0;
+  end else if (sink_hold_left > 1) sink_hold_left--;
+  else begin
+    result_ready <= $urandom_range(99) < sink_ready_percent;
+    sink_hold_left = sink_hold_cycles > 1 ? $urandom_range(1, sink_hold_cycles) : 1;
+  end
+end
+
+// Result timing. The result queue is a FIFO behind the fixed latency, so
+// result_valid_o is high in exactly the cycles in which the oldest key not yet
+// answered was accepted 32 or more cycles ago. A credit taken by a key comes
+// back in the cycle after its result handshake.
+longint unsigned timing_accepted[$];
+longint unsigned timing_results = 0;
+longint unsigned timing_waited = 0;
+longint unsigned timing_full_cycles = 0;
+
+always @(posedge clk or negedge rst_n) begin : result_timing
+  if (!rst_n) timing_accepted.delete();
+  else begin
+    bit due;
+    due = timing_accepted.size() != 0 && cycle >= timing_accepted[0] + Latency;
+    if (result_valid && !due)
+      fail($sformatf(
+           "result_valid_o high with no result due (oldest key %0s)",
+           timing_accepted.size() ? $sformatf("accepted %0d", timing_accepted[0]) : "none"
+           ));
+    if (!result_valid && due)
+      fail($sformatf(
+           "result_valid_o low with the result of the key accepted %0d due since %0d",
+           timing_accepted[0],
+           timing_accepted[0] + Latency
+           ));
+    if (timing_accepted.size() >= ResultQueueDepth) timing_full_cycles++;
+    if (key_valid && key_ready) begin
+      if (timing_accepted.size() >= ResultQueueDepth)
+        fail($sformatf("key accepted with %0d results outstanding", timing_accepted.size()));
+      timing_accepted.push_back(cycle);
+    end
+    if (result_valid && result_ready && timing_accepted.size() != 0) begin
+      if (cycle > timing_accepted[0] + Latency) timing_waited++;
+      timing_results++;
+      void'(timing_accepted.pop_front());
+    end
+  end
 end
 
 function automatic void stream_report();
@@ -215,6 +269,12 @@ function automatic void stream_report();
   if (source_withdraw_percent != 0)
     check(source_withdrawn != 0 && source_changed != 0,
           "withdraw knob set but no waiting key was withdrawn and replaced");
+  note($sformatf(
+       "result timing: %0d results at their exact cycle, %0d of them after waiting in the queue, %0d cycles with every credit taken",
+       timing_results,
+       timing_waited,
+       timing_full_cycles
+       ));
 endfunction
 
 // Change windows, declared by the host around each change
