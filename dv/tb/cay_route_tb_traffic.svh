@@ -173,10 +173,11 @@ always @(posedge clk or negedge rst_n) begin : key_source
   end else begin
     bit taken;
     bit offer;
+    bit withdraw;
     taken = key_valid && key_ready;
     offer = source_on && (source_gap_percent == 0 || $urandom_range(99) >= source_gap_percent);
-    if (key_valid && !taken && source_on && source_withdraw_percent != 0 &&
-        $urandom_range(99) < source_withdraw_percent) begin
+    withdraw = source_withdraw_percent != 0 && $urandom_range(99) < source_withdraw_percent;
+    if (key_valid && !taken && source_on && withdraw) begin
       if (key_scripted) key_script.push_front(key);
       if ($urandom_range(1) == 0) begin
         key_valid <= 1'b0;
@@ -231,11 +232,13 @@ always @(posedge clk or negedge rst_n) begin : result_timing
   else begin
     bit due;
     due = timing_accepted.size() != 0 && cycle >= timing_accepted[0] + Latency;
-    if (result_valid && !due)
-      fail($sformatf(
-           "result_valid_o high with no result due (oldest key %0s)",
-           timing_accepted.size() ? $sformatf("accepted %0d", timing_accepted[0]) : "none"
-           ));
+    if (result_valid && !due && timing_accepted.size() == 0)
+      fail("result_valid_o high with no key outstanding");
+    else if (result_valid && !due)
+      fail(
+          $sformatf(
+          "result_valid_o high before the result of the key accepted %0d is due", timing_accepted[0]
+          ));
     if (!result_valid && due)
       fail($sformatf(
            "result_valid_o low with the result of the key accepted %0d due since %0d",
