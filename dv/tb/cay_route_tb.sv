@@ -109,6 +109,7 @@ module cay_route_tb;
   `include "cay_route_tb_selftest.svh"
   `include "cay_route_tb_tests.svh"
   `include "cay_route_tb_tests_directed.svh"
+  `include "cay_route_tb_tests_reset.svh"
   `include "cay_route_tb_shapes.svh"
   `include "cay_route_tb_preload.svh"
   `include "cay_route_tb_tests_capacity.svh"
@@ -158,6 +159,7 @@ module cay_route_tb;
       "first_keys": test_first_keys();
       `define CAY_ROUTE_TB_DISPATCH
       `include "cay_route_tb_tests_directed.svh"
+      `include "cay_route_tb_tests_reset.svh"
       `include "cay_route_tb_tests_capacity.svh"
       `include "cay_route_tb_tests_stall.svh"
       `include "cay_route_tb_tests_inplace.svh"
