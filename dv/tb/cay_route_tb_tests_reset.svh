@@ -128,11 +128,12 @@ task automatic rs_expect_vrf_table_clear(input string what);
   check(wrong == 0, $sformatf("%s: %0d VRF entries not clear", what, wrong));
   wait_cycles(2 * Latency);
   note($sformatf(
-       "%s: %0d of %0d results NO_VRF after keys to all %0d VRFs, every VRF entry reads 0",
+       "%s: %0d of %0d results NO_VRF after keys to all %0d VRFs, %0d VRF entries not 0",
        what,
        sb_status_count[StatusNoVrf] - no_vrf_before,
        sb_results - results_before,
-       VrfCount
+       VrfCount,
+       wrong
        ));
   check(sb_results - results_before >= VrfCount, $sformatf(
         "%s: only %0d results for the keys to every VRF", what, sb_results - results_before));
@@ -218,7 +219,9 @@ task automatic test_reset_random();
   rs_expect_reset_values("after the first reset");
   rs_expect_vrf_table_clear("after the first reset");
 
-  // Show that the bucket memories hold random bits from power-up
+  // Read an unwritten bucket at each level. The flop model stores each word
+  // XOR an address pattern, so the bits cannot tell a random start from a zero
+  // one. They are logged to compare seeds, and the READs must set no STATUS bit.
   for (int unsigned level = 1; level <= LevelRoute; level++) begin
     image_t image;
     int unsigned index;
@@ -235,12 +238,8 @@ task automatic test_reset_random();
              level
          )
          ));
-    check(rs_ones(image) != 0, $sformatf(
-          "level %0d bucket %0d reads zero, the memories do not start from random state",
-          level,
-          index
-          ));
   end
+  dt_expect(RegStatus, 0, "STATUS after READs of unwritten buckets");
   rs_expect_counts(keys_base, "after the first keys");
   check(sb_status_count[StatusNoVrf] == sb_results, $sformatf(
         "%0d of %0d results NO_VRF before any VRF write", sb_status_count[StatusNoVrf], sb_results
