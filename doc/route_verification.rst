@@ -9,7 +9,11 @@ end to end by the answers they give. Expected values come from the reference
 model or from the testbench's own models, never from the design.
 
 The testbenches are plain SystemVerilog under Verilator, with classes, queues
-and tasks, run with assertions on and a fixed seed per test. You run the
+and tasks, run with assertions on and a fixed seed per test. Every test
+starts from random initial state. ``dv/run_tests.py`` builds with
+``--x-assign unique --x-initial unique`` and runs each test with
+``+verilator+rand+reset+2`` and ``+verilator+seed+N``, so every flop and
+memory word starts from random bits that change with the seed. You run the
 route and level unit tests with ``make test``, or alone with ``python3
 dv/run_tests.py route_ level_unit`` (route build). In the last such run on
 main all 36 tests passed.
@@ -149,6 +153,53 @@ tenth is a random address. VRFs without a table give NO_VRF. A key's valid
 is held until it is taken, and a test can set a percentage of gap cycles.
 The result sink raises ``result_ready_i`` with a percentage per cycle that
 the test sets, and 100 % keeps it always ready.
+
+Three knobs, off by default, widen the traffic. You set them as plusargs in a
+test's list line, and a test can also set them itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Plusarg
+     - Effect
+   * - ``+SOURCE_WITHDRAW=N``
+     - In N % of the cycles in which a key waits with ``key_ready_o`` low,
+       the source either lowers ``key_valid_i`` or puts a new key in its
+       place, with equal chance. A scripted key that is dropped this way goes
+       back to the head of the script. The test fails if the knob is set and
+       no key was both withdrawn and replaced.
+   * - ``+SOURCE_SPREAD=N``
+     - N % of the random keys go to another VRF, half of them to a VRF that
+       holds a table and half to any of the 1,024 VRFs, most of which give
+       NO_VRF.
+   * - ``+SINK_HOLD=N``
+     - Each ready or stall decision of the sink lasts 1 to N cycles, so the
+       result queue fills and drains in runs.
+
+A key is withdrawn or replaced only while ``key_ready_o`` is low, that is in
+a slot cycle, with the result queue full, or during the VRF clear after
+reset, because a key offered while ``key_ready_o`` is high is taken. The
+scoreboard stores a key only at its handshake, so a withdrawn key must never
+produce a result and a replaced key must return the tag of the key that was
+taken.
+
+Result timing
+~~~~~~~~~~~~~
+
+Beside the scoreboard, the sink side models the result queue as a FIFO
+behind the fixed latency. ``result_valid_o`` must be high in exactly the
+cycles in which the oldest key without a result handshake was accepted 32 or
+more cycles earlier. A result is therefore shown 32 cycles after its key, or
+in the cycle after the previous result was taken if that is later, and it
+stays until it is taken. This fixes the cycle of every result under any
+backpressure. A bubble in the queue, a result held back or a result shown
+early fails the test.
+
+The same model counts credits. A key accepted while 64 keys are outstanding
+fails, where a result handshake returns its credit from the next cycle on.
+The log of each test gives the number of results timed, how many of them had
+waited in the queue, and the cycles with every credit taken.
 
 Scoreboard
 ~~~~~~~~~~
@@ -527,6 +578,36 @@ list line.
        rise together after the VRF clear, an ID read offered from the first
        cycle is answered, the registers hold their reset values, and LOOKUPS
        counts the keys after reset
+   * - ``route_basic_withdraw``, ``route_churn_small_withdraw``,
+       ``route_vrf_replace_withdraw``
+     - ``route_basic`` (sink stalls held up to 16 cycles), 100 changes of
+       ``route_churn_small`` and ``route_vrf_replace``, with waiting keys
+       withdrawn or replaced (40, 25 and 50 %) and keys spread over every VRF
+       (30, 20 and 30 %)
+   * - ``route_reset_random_1`` to ``_3``
+     - The first reset from the random power-up state of every flop and
+       memory word, with seeds 1, 2 and 3. Outputs low in reset, the readies
+       rise together at least 1,024 cycles after the release while keys are
+       offered, withdrawn and replaced, every register at its reset value
+       (ID, VERSION, ENGINE, STATUS, IRQ_ENABLE, FIFO_FREE, CMD, every DATA
+       word, PARITY_COUNT, PARITY_WHERE, then LOOKUPS against the keys sent),
+       keys to all 1,024 VRFs get NO_VRF and every VRF entry reads 0. A READ
+       of an unwritten bucket at each level sets no STATUS bit. Then VRFs at
+       all four start levels are loaded and answer under backpressure
+   * - ``route_reset_mid_command``
+     - Reset among the DATA words of an image (three rounds, cut after 8 to
+       120 words) with IRQ_ENABLE, STATUS, PARITY_COUNT, PARITY_WHERE,
+       LOOKUPS and read-back valid all set beforehand. After it every
+       register is at its reset value, the VRFs that were loaded give NO_VRF,
+       and a WRITE_BUCKET of three staged words stores zero in every other
+       word at level 3 and the route level. Reset of an engine halted by an
+       invalid opcode, of a backlog of READs in the FIFO (no read-back valid
+       afterwards), and during the VRF clear. A sweep of 21 resets from the
+       cycle in which a WRITE_BUCKET is accepted to 40 cycles after its slot,
+       over all four levels, where the bucket then holds the old or the new
+       word. It must be the old word when the write never executed and the
+       new word when the reset comes 32 or more cycles after the slot. Four
+       READs cut by reset leave read-back valid clear
 
 Requirements and their evidence
 -------------------------------
@@ -552,7 +633,10 @@ and its figure. A target is met only where that run checks it in full.
    * - Latency fixed at 32 cycles
      - ``make test``: each key checked with the queue empty and the sink
        ready got its result at 32 cycles, in all tests.
-       ``route_vrf_replace_full`` checked 204,481 keys
+       ``route_vrf_replace_full`` checked 204,481 keys. Under backpressure
+       every result is checked at its exact cycle (`Result timing`_).
+       ``python3 dv/run_tests.py route_churn_small`` timed 60,168 results,
+       all of which had waited in the queue
      - Met
    * - Every capacity shape loads and classifies with no key misrouted
      - ``make test``, ``route_capacity_*``. The buckets per level are given
@@ -799,6 +883,32 @@ test bugs, and each was caught:
        change of several in-place writes
      - A correct run failed on thousands of keys, which shows that rule is
        wrong for such changes
+   * - The scoreboard takes a key as it was in its first cycle of valid
+       rather than at its handshake
+     - ``route_basic`` with the withdraw and spread knobs failed with 272
+       errors (result tag one or two past the expected one). ``route_basic``
+       without the knobs passed, because no key changes while it waits
+   * - The scoreboard also counts a key that the source withdraws
+     - ``route_basic`` with the knobs failed from the first withdrawn key
+       (every later result tag off by one)
+   * - The reset tests leave out the reset between rounds
+     - ``route_reset_mid_command`` failed: ENGINE read-back valid, STATUS
+       and the other registers off their reset values, and keys of the
+       loaded VRFs answered where NO_VRF was expected
+   * - IRQ_ENABLE keeps bit 0 through reset (written after init)
+     - ``route_reset_mid_command`` failed in each round at the IRQ_ENABLE
+       reset value
+   * - VRF 700 left valid after the first reset (written after init)
+     - ``route_reset_random_1`` failed: keys to VRF 700 got ERROR instead of
+       NO_VRF, and READ_VRF 700 was not 0
+   * - The result timing model expects a bubble after each result that
+       waited in the queue
+     - ``route_basic`` and ``route_sink_stall`` failed at the first waiting
+       result (``result_valid_o`` high before the result is due)
+   * - The result timing model allows 63 outstanding keys instead of 64
+     - ``route_sink_stall`` failed once in each stall (key accepted with 63
+       results outstanding), which shows that the design does take the 64th
+       credit
 
 The mutants of ``dv/mutants/route_mutants.tsv`` are one-line faults in the
 RTL, run by ``make mutants``.
