@@ -350,20 +350,35 @@ open against its plan and specification.
        self-test (``route_host_model``) does not apply in-place plans one
        write at a time.
    * - Churn under backpressure
-     - With random sink backpressure the result queue is rarely empty, so
-       the exact 32-cycle latency is checked mostly in the phases with the
-       sink always ready, and the link cycle of a change is known exactly
-       only there. The 20,000-change run (``route_churn_long``) runs outside
-       CI, and its table shrank by 2,445 routes over the run, because an
-       announce of an existing route becomes a next-hop change.
+     - Every result of every route test is now timed to its exact cycle
+       under any backpressure, with the result queue read as a FIFO whose
+       head is shown from the cycle after the previous handshake (route
+       verification, Result timing), and no key may be accepted with 64
+       results outstanding. The link cycle of a change is still known exactly
+       only with the sink always ready. The 20,000-change run
+       (``route_churn_long``) runs outside CI, its figures predate the
+       result timing check, and its table shrank by 2,445 routes over the
+       run, because an announce of an existing route becomes a next-hop
+       change.
    * - Key source
-     - The key source never lowers ``key_valid_i`` without a handshake,
-       which the specification allows, and uses few VRFs outside the
-       capacity tests.
+     - The key source can withdraw or replace a waiting key and spread keys
+       over all 1,024 VRFs (``+SOURCE_WITHDRAW``, ``+SOURCE_SPREAD``).
+       ``route_basic_withdraw``, ``route_churn_small_withdraw``,
+       ``route_vrf_replace_withdraw`` and the two reset tests turn them on.
+       The other tests, the capacity tests among them, still hold every key
+       until it is taken and use few VRFs. A key can be withdrawn only while
+       ``key_ready_o`` is low, because a key offered while it is high is
+       taken.
    * - Reset tests
-     - ``route_reset_traffic`` resets three times from the test's own state,
-       not from random initial state, and ``route_formal_sim`` pulses reset
-       for one cycle in mid-traffic. Reset is the block's only clock domain.
+     - ``route_reset_random`` (seeds 1 to 3) checks the first reset from
+       random initial state, and ``route_reset_mid_command`` resets among
+       DATA words, with the engine halted, with READs queued, during the VRF
+       clear and swept across the slot of a write. A read cannot show that
+       the bucket memories started random, because the flop model stores each
+       word XOR an address pattern, so the random start rests on the runner's
+       Verilator flags. No reset test runs on the macro simulation models,
+       and reset is checked only at the ports (no gate-level reset check, see
+       Gate-level checks). Reset is the block's only clock domain.
    * - Level unit testbench build
      - ``cay_route_level_tb`` holds the level at the parameters of level 1,
        level 3 and the route level, and its C++ takes about 5.5 minutes to
