@@ -356,12 +356,11 @@ open against its plan and specification.
        gives the cycle only for a result that meets an empty queue, so the
        testbench reads the queue as a FIFO whose head is shown from the cycle
        after the previous handshake. The specification should say so. The
-       link cycle of a change is still known exactly
-       only with the sink always ready. The 20,000-change run
-       (``route_churn_long``) runs outside CI, its figures predate the
-       result timing check, and its table shrank by 2,445 routes over the
-       run, because an announce of an existing route becomes a next-hop
-       change.
+       link cycle of a change is still known exactly only with the sink
+       always ready. The 20,000-change run (``route_churn_long``) runs
+       outside CI, its figures predate the result timing check, and its
+       table shrank by 2,445 routes over the run, because an announce of an
+       existing route becomes a next-hop change.
    * - Key source
      - The key source can withdraw or replace a waiting key and spread keys
        over all 1,024 VRFs (``+SOURCE_WITHDRAW``, ``+SOURCE_SPREAD``).
