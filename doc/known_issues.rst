@@ -326,8 +326,8 @@ open against its plan and specification.
      - Not run for the route lookup. ``make gate-reset`` and ``make
        gate-test`` take the classifier's ``small`` build only.
    * - Macro simulation models
-     - The ``route_macros`` build runs 13 route tests, the preloaded ones
-       and both parity tests included, because the preload and the parity
+     - The ``route_macros`` build runs 15 route tests, the preloaded ones,
+       both parity tests and two reset tests included, because the preload and the parity
        flips also write the macro models. The other route tests and
        ``route_formal_sim`` run on the flop models only. The level unit
        testbench stays on the flop model, because its bit flips write
@@ -377,9 +377,11 @@ open against its plan and specification.
        clear and swept across the slot of a write. A read cannot show that
        the bucket memories started random, because the flop model stores each
        word XOR an address pattern, so the random start rests on the runner's
-       Verilator flags. No reset test runs on the macro simulation models,
-       and reset is checked only at the ports (no gate-level reset check, see
-       Gate-level checks). Reset is the block's only clock domain.
+       Verilator flags. ``route_reset_random_1_macros`` and
+       ``route_reset_mid_command_macros`` run the same on the macro models,
+       and the other two seeds run on the flop models only. Reset is checked
+       only at the ports (no gate-level reset check, see Gate-level checks).
+       Reset is the block's only clock domain.
    * - Level unit testbench build
      - ``cay_route_level_tb`` holds the level at the parameters of level 1,
        level 3 and the route level, and its C++ takes about 5.5 minutes to

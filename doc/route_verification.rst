@@ -608,6 +608,9 @@ list line.
        word. It must be the old word when the write never executed and the
        new word when the reset comes 32 or more cycles after the slot. Four
        READs cut by reset leave read-back valid clear
+   * - ``route_reset_random_1_macros``, ``route_reset_mid_command_macros``
+     - ``route_reset_random_1`` and ``route_reset_mid_command`` on the macro
+       models
 
 Requirements and their evidence
 -------------------------------
