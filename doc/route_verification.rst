@@ -924,8 +924,8 @@ What is not yet verified
 * No route unit has been through ``make pnr``, and the route plan's target of
   every unit laid out at reduced size is not met. The timing above is before
   placement.
-* The 13 ``_macros`` tests were chosen to reach every route table through
-  the macros. The other route tests, ``route_formal_sim`` and the level unit
+* The ``_macros`` tests were chosen to reach every route table through the
+  macros, and two of them repeat reset tests there. The other route tests, ``route_formal_sim`` and the level unit
   testbench, whose bit flips need the flop model, run on the flop models
   only. The macro models are the project's own behavioural models of the
   fakeram macros, not views from the PDK.
