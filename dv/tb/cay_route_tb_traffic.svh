@@ -7,13 +7,27 @@ cay_route_ref ref_model;
 // Source controls
 bit source_on = 1'b0;
 int unsigned source_gap_percent = 0;
+int unsigned source_withdraw_percent = 0;
+int unsigned source_spread_percent = 0;
 int unsigned source_vrfs[$];
 route_t source_pool[int unsigned][$];
+int unsigned source_pool_vrfs[$];
 cay_route_key_t key_script[$];
 logic [TagWidth-1:0] next_tag = '0;
+bit key_scripted = 1'b0;
 
 // Sink controls
 int unsigned sink_ready_percent = 100;
+
+// Source figures
+longint unsigned source_withdrawn = 0;
+longint unsigned source_changed = 0;
+bit source_vrf_drawn[VrfCount];
+
+initial begin
+  void'($value$plusargs("SOURCE_WITHDRAW=%d", source_withdraw_percent));
+  void'($value$plusargs("SOURCE_SPREAD=%d", source_spread_percent));
+end
 
 // Source and sink figures
 longint unsigned keys_accepted = 0;
@@ -102,10 +116,12 @@ endfunction
 // Reload the source's routes from the reference
 function automatic void source_refresh();
   source_pool.delete();
+  source_pool_vrfs.delete();
   foreach (ref_model.tables[vrf]) begin
     route_t list[$];
     ref_model.tables[vrf].list(list);
     source_pool[vrf] = list;
+    source_pool_vrfs.push_back(vrf);
   end
 endfunction
 
@@ -117,33 +133,63 @@ function automatic void send_key(int unsigned vrf, addr_t addr);
   key_script.push_back(item);
 endfunction
 
-// Next key: scripted first, then drawn from the route set
-function automatic cay_route_key_t draw_key();
+// Random key of the named VRFs, or with the spread knob of any VRF
+function automatic cay_route_key_t draw_random_key();
   cay_route_key_t item;
   int unsigned vrf;
-  if (key_script.size() != 0) item = key_script.pop_front();
-  else begin
-    vrf = source_vrfs.size() ? source_vrfs[$urandom_range(source_vrfs.size()-1)] : 0;
-    item.vrf = VrfWidth'(vrf);
-    if (source_pool.exists(vrf) && source_pool[vrf].size() != 0 && $urandom_range(9) != 0) begin
-      route_t route;
-      route = source_pool[vrf][$urandom_range(source_pool[vrf].size()-1)];
-      item.addr = address_near(route.prefix, route.length, $urandom_range(7));
-    end else item.addr = {$urandom(), $urandom(), $urandom(), $urandom()};
-  end
+  if (source_spread_percent != 0 && $urandom_range(99) < source_spread_percent) begin
+    if (source_pool_vrfs.size() != 0 && $urandom_range(1) == 0)
+      vrf = source_pool_vrfs[$urandom_range(source_pool_vrfs.size()-1)];
+    else vrf = $urandom_range(VrfCount - 1);
+  end else vrf = source_vrfs.size() ? source_vrfs[$urandom_range(source_vrfs.size()-1)] : 0;
+  item.vrf = VrfWidth'(vrf);
+  if (source_pool.exists(vrf) && source_pool[vrf].size() != 0 && $urandom_range(9) != 0) begin
+    route_t route;
+    route = source_pool[vrf][$urandom_range(source_pool[vrf].size()-1)];
+    item.addr = address_near(route.prefix, route.length, $urandom_range(7));
+  end else item.addr = {$urandom(), $urandom(), $urandom(), $urandom()};
   item.tag = next_tag++;
+  source_vrf_drawn[vrf] = 1'b1;
   return item;
 endfunction
 
-// Key source: valid is held until its key is taken
+// Next key: scripted first, then drawn from the route set
+function automatic cay_route_key_t draw_key();
+  cay_route_key_t item;
+  if (key_script.size() == 0) return draw_random_key();
+  item = key_script.pop_front();
+  item.tag = next_tag++;
+  source_vrf_drawn[item.vrf] = 1'b1;
+  return item;
+endfunction
+
+// Key source. A waiting key is held until it is taken, or with the withdraw
+// knob dropped or replaced. A scripted key that is dropped or replaced goes
+// back to the head of the script.
 always @(posedge clk or negedge rst_n) begin : key_source
   if (!rst_n) begin
     key_valid <= 1'b0;
+    key_scripted <= 1'b0;
   end else begin
     bit taken;
+    bit offer;
+    bit withdraw;
     taken = key_valid && key_ready;
-    if (taken || !key_valid) begin
-      if (source_on && (source_gap_percent == 0 || $urandom_range(99) >= source_gap_percent)) begin
+    offer = source_on && (source_gap_percent == 0 || $urandom_range(99) >= source_gap_percent);
+    withdraw = source_withdraw_percent != 0 && $urandom_range(99) < source_withdraw_percent;
+    if (key_valid && !taken && source_on && withdraw) begin
+      if (key_scripted) key_script.push_front(key);
+      if ($urandom_range(1) == 0) begin
+        key_valid <= 1'b0;
+        source_withdrawn++;
+      end else begin
+        key <= draw_random_key();
+        source_changed++;
+      end
+      key_scripted <= 1'b0;
+    end else if (taken || !key_valid) begin
+      if (offer) begin
+        key_scripted <= key_script.size() != 0;
         key_valid <= 1'b1;
         key <= draw_key();
       end else key_valid <= 1'b0;
@@ -151,11 +197,88 @@ always @(posedge clk or negedge rst_n) begin : key_source
   end
 end
 
-// Result sink
+// Result sink. With a hold above 1 each ready or stall decision lasts a
+// random 1 to sink_hold_cycles cycles, so the queue fills and drains in runs.
+int unsigned sink_hold_cycles = 1;
+int unsigned sink_hold_left = 0;
+
+initial void'($value$plusargs("SINK_HOLD=%d", sink_hold_cycles));
+
 always @(posedge clk or negedge rst_n) begin : result_sink
-  if (!rst_n) result_ready <= 1'b0;
-  else result_ready <= sink_ready_percent >= 100 || $urandom_range(99) < sink_ready_percent;
+  if (!rst_n) begin
+    result_ready <= 1'b0;
+    sink_hold_left = 0;
+  end else if (sink_ready_percent >= 100) begin
+    result_ready <= 1'b1;
+    sink_hold_left = 0;
+  end else if (sink_hold_left > 1) sink_hold_left--;
+  else begin
+    result_ready <= $urandom_range(99) < sink_ready_percent;
+    sink_hold_left = sink_hold_cycles > 1 ? $urandom_range(1, sink_hold_cycles) : 1;
+  end
 end
+
+// Result timing. The result queue is a FIFO behind the fixed latency, so
+// result_valid_o is high in exactly the cycles in which the oldest key not yet
+// answered was accepted 32 or more cycles ago. A credit taken by a key comes
+// back in the cycle after its result handshake.
+longint unsigned timing_accepted[$];
+longint unsigned timing_results = 0;
+longint unsigned timing_waited = 0;
+longint unsigned timing_full_cycles = 0;
+
+always @(posedge clk or negedge rst_n) begin : result_timing
+  if (!rst_n) timing_accepted.delete();
+  else begin
+    bit due;
+    due = timing_accepted.size() != 0 && cycle >= timing_accepted[0] + Latency;
+    if (result_valid && !due && timing_accepted.size() == 0)
+      fail("result_valid_o high with no key outstanding");
+    else if (result_valid && !due)
+      fail(
+          $sformatf(
+          "result_valid_o high before the result of the key accepted %0d is due", timing_accepted[0]
+          ));
+    if (!result_valid && due)
+      fail($sformatf(
+           "result_valid_o low with the result of the key accepted %0d due since %0d",
+           timing_accepted[0],
+           timing_accepted[0] + Latency
+           ));
+    if (timing_accepted.size() >= ResultQueueDepth) timing_full_cycles++;
+    if (key_valid && key_ready) begin
+      if (timing_accepted.size() >= ResultQueueDepth)
+        fail($sformatf("key accepted with %0d results outstanding", timing_accepted.size()));
+      timing_accepted.push_back(cycle);
+    end
+    if (result_valid && result_ready && timing_accepted.size() != 0) begin
+      if (cycle > timing_accepted[0] + Latency) timing_waited++;
+      timing_results++;
+      void'(timing_accepted.pop_front());
+    end
+  end
+end
+
+function automatic void stream_report();
+  int unsigned vrf_count;
+  vrf_count = 0;
+  foreach (source_vrf_drawn[vrf]) vrf_count += source_vrf_drawn[vrf];
+  note($sformatf(
+       "key source: keys drawn for %0d VRFs, %0d waiting keys withdrawn and %0d replaced",
+       vrf_count,
+       source_withdrawn,
+       source_changed
+       ));
+  if (source_withdraw_percent != 0)
+    check(source_withdrawn != 0 && source_changed != 0,
+          "withdraw knob set but no waiting key was withdrawn and replaced");
+  note($sformatf(
+       "result timing: %0d results at their exact cycle, %0d of them after waiting in the queue, %0d cycles with every credit taken",
+       timing_results,
+       timing_waited,
+       timing_full_cycles
+       ));
+endfunction
 
 // Change windows, declared by the host around each change
 function automatic int unsigned window_open(bit exact);
@@ -539,6 +662,7 @@ task automatic drain(int unsigned max_cycles = 20000);
 endtask
 
 function automatic void sb_report();
+  stream_report();
   note($sformatf(
        "scoreboard: %0d keys, %0d results (HIT %0d, NO_ROUTE %0d, NO_VRF %0d, ERROR %0d), %0d in change windows",
        sb_keys,
