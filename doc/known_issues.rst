@@ -353,10 +353,9 @@ open against its plan and specification.
    * - Churn under backpressure
      - Every result of every route test is now timed to its exact cycle
        under any backpressure, and no key may be accepted with 64 results
-       outstanding (route verification, Result timing). The specification
-       gives the cycle only for a result that meets an empty queue, so the
-       testbench reads the queue as a FIFO whose head is shown from the cycle
-       after the previous handshake. The specification should say so. The
+       outstanding (route verification, Result timing), by the rule of the
+       interface specification (Handshakes and latency) that a result that
+       waited is shown in the cycle after the previous handshake. The
        link cycle of a change is still known exactly only with the sink
        always ready. The 20,000-change run (``route_churn_long``) runs
        outside CI, its figures predate the result timing check, and its

@@ -158,8 +158,11 @@ A key accepted in cycle 0 has its result on ``result_o``, with
 ``result_valid_o`` high, in cycle 32 when the result queue holds no earlier
 result. With ``result_ready_i`` high in every cycle this holds for every key.
 The pipeline never stalls. A stalled sink fills the 64-place result queue, and
-results then wait in the queue. Results always leave in key order, none lost
-or duplicated.
+results then wait in the queue. A result that waited is shown in the cycle
+after the handshake of the result ahead of it, so ``result_valid_o`` is high
+in exactly the cycles in which the oldest key not yet answered was accepted
+32 or more cycles earlier. Results always leave in key order, none lost or
+duplicated.
 
 ``key_ready_o`` is low in these cycles:
 
