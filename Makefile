@@ -53,7 +53,7 @@ BUILD_ARGS_no_counters := -F $(RTL_LIST) -GCountersEn=0
 REGS_HEADER := sw/include/cay_acl_regs.h
 REGS_CHECK := dv/tests/cases/cay_acl_regs_check.c
 
-.PHONY: help lint lint-header lint-route-header elab test coverage model formal mutants synth synth-route synth-unit pnr gate gate-reset gate-test \
+.PHONY: help lint lint-header lint-route-header elab test coverage model formal mutants synth synth-route synth-unit pnr pnr-route gate gate-reset gate-test \
 	gate-functional clean
 
 help:
@@ -69,6 +69,7 @@ help:
 	@echo "make synth-unit UNIT=<module> [UNIT_PARAMS=...]  the same for one unit"
 	@echo "make pnr [PNR_UNITS=...]  ORFS layout of each unit of syn/units.mk and its pass check"
 	@echo "make pnr-<module>  the layout of one unit"
+	@echo "make pnr-route [PNR_ROUTE_UNITS=...]  the same for the route lookup units, pnr-route-<unit> for one"
 	@echo "make gate    gate-level reset check (Icarus) and top-level test (Verilator) of the small build"
 
 lint: $(addprefix lint-,$(LINT_BUILDS)) lint-header lint-route-header
@@ -261,6 +262,33 @@ pnr-%:
 	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PNR_DIR))/$* NUM_CORES=$(PNR_CORES) \
 	  DESIGN_NAME=$* VERILOG_FILES="$(CURDIR)/rtl/cay_acl_pkg.sv $(CURDIR)/rtl/$*.sv" \
+	  $(PNR_FLOW_ARGS) $(PNR_STEP) > $(PNR_DIR)/$*/flow.log 2>&1 || \
+	  { tail -20 $(PNR_DIR)/$*/flow.log; echo "pnr $* failed, log $(PNR_DIR)/$*/flow.log"; exit 1; }
+	@cat $(PNR_DIR)/$*/run_time.txt
+
+# Route lookup layout, on the route constraints. Each level form is a unit
+# name of its own for the module cay_route_level.
+PNR_ROUTE_UNITS ?= cay_route_window cay_route_result cay_route_frontend cay_route_level_upper \
+	cay_route_level_route cay_route_engine
+route_module = $(if $(filter cay_route_level_%,$(1)),cay_route_level,$(1))
+
+pnr-route:
+	@status=0; \
+	for unit in $(PNR_ROUTE_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-route-$$unit || status=1; \
+	done; \
+	python3 syn/check_pnr.py $(foreach unit,$(PNR_ROUTE_UNITS),$(PNR_DIR)/$(unit):$(call route_module,$(unit))) \
+	  || status=1; \
+	exit $$status
+
+pnr-route-%:
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "== pnr $*: ORFS on ASAP7, work in $(PNR_DIR)/$*, $$(free -g | awk '/Mem/ {print $$7}') GB free"
+	TMPDIR=/tmp /usr/bin/time -f "elapsed %e s, peak memory %M kB" -o $(PNR_DIR)/$*/run_time.txt \
+	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/route_units_config.mk WORK_HOME=$(abspath $(PNR_DIR))/$* \
+	  NUM_CORES=$(PNR_CORES) DESIGN_NAME=$(call route_module,$*) DESIGN_NICKNAME=$* \
+	  VERILOG_FILES="$(CURDIR)/rtl/cay_route_pkg.sv $(CURDIR)/rtl/$(call route_module,$*).sv" \
 	  $(PNR_FLOW_ARGS) $(PNR_STEP) > $(PNR_DIR)/$*/flow.log 2>&1 || \
 	  { tail -20 $(PNR_DIR)/$*/flow.log; echo "pnr $* failed, log $(PNR_DIR)/$*/flow.log"; exit 1; }
 	@cat $(PNR_DIR)/$*/run_time.txt

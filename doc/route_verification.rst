@@ -590,7 +590,8 @@ and its figure. A target is met only where that run checks it in full.
      - ``make synth-route``: worst slack +484.9 ps (`Synthesis`_)
      - Met before placement with an ideal clock. Not laid out
    * - Every unit through ``make pnr`` at reduced size
-     - Not run
+     - ``make pnr-route``: sizes set and floorplans passed, layout not run
+       (`Layout`_)
      - Not met
 
 Design review rows
@@ -725,6 +726,190 @@ pins. The levels now build per-row address copies. Level 3 and the route
 level each took one spare cycle for a further fan-out stage (one and two
 stages in all), and one spare cycle is left in the result unit.
 
+Layout
+~~~~~~
+
+``make pnr-route`` lays out the route units one at a time with the stock ORFS
+flow on ASAP7 and then runs ``syn/check_pnr.py`` on them, with the pass
+criteria of the classifier's layout (*Verification*, Layout). ``make
+pnr-route-<unit>`` lays out one unit in ``$(PNR_DIR)/<unit>``, with the flow
+log in ``flow.log`` and the wall time and peak memory in ``run_time.txt``.
+Each unit is built from ``syn/route_units_config.mk``, which reads
+``syn/route_config.mk`` and the unit's entry in ``syn/units.mk``, with the
+constraints of ``syn/cay_route.sdc``. ``PNR_ROUTE_UNITS`` selects the units,
+and ``PNR_CORES``, ``PNR_STEP``, ``PNR_FLOW_ARGS`` and ``PNR_DIR`` work as
+they do for ``make pnr``. For example, you lay out the route level form on
+eight threads with::
+
+   make pnr-route-cay_route_level_route PNR_CORES=8 PNR_DIR=build/pnr-route
+
+The two level forms are unit names of their own for the module
+``cay_route_level``. Their entries are keyed by ``DESIGN_NICKNAME``, and
+``make pnr-route`` hands every unit to ``syn/check_pnr.py`` as
+``<folder>:<module>``, so that the check finds the top module in the
+netlist.
+
+Unit sizes
+^^^^^^^^^^
+
+The window, the result unit, the front end and the engine have no size
+parameter and are laid out at full size. The level is laid out in two of its
+four parameter sets, the level 1 form for the upper levels and the route level
+form, each with the fan-out and mux stages of its level. Every bit of a level
+word is a slot data input and a read-back output, so a full 4,096-bit word
+gives 8,596 pins, which would need about 1,890 um of die edge. The forms are
+therefore laid out with narrower words and with as many entries as fit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Unit (``make pnr-route-<unit>``)
+     - Size
+     - Die and macros
+   * - ``cay_route_window``
+     - Full
+     - 45 % utilization
+   * - ``cay_route_result``
+     - Full
+     - 45 % utilization
+   * - ``cay_route_frontend``
+     - Full, VRF table of 1,024 x 19 bits on one ``fakeram7_2048x39``
+     - 48 x 192 um. The macro is placed at the left side by
+       ``syn/macro_side.tcl``, and its height sets the die height
+   * - ``cay_route_level_upper``
+     - Level 1 form: 64 buckets on one row of four ``fakeram7_64x256``,
+       1,024-bit words of 11 entries (``WordBits 1024 Entries 11``)
+     - 136 x 136 um, set by the pins. Two columns of two macros
+       (``syn/macro_columns.tcl``)
+   * - ``cay_route_level_route``
+     - Route level form: 512 buckets on two rows of two
+       ``fakeram7_256x256``, 512-bit words of 5 entries, two fan-out and two
+       mux stages
+     - 128 x 204 um, set by the macro columns, one row in each
+   * - ``cay_route_engine``
+     - Full
+     - 460 x 460 um, set by the pins
+
+Pins are placed at least three tracks apart, and a die that its pins set
+leaves at least 0.22 um of edge per pin. The macros have 12 um to the die
+edge and between them, and no cell rows lie within 8 um of a macro.
+
+Floorplans
+^^^^^^^^^^
+
+Each unit was taken through synthesis and the floorplan with ``make
+pnr-route-<unit> PNR_STEP=floorplan PNR_CORES=2 PNR_DIR=build/pnr-route``,
+and every floorplan passed. Pins are the floorplan's port count, and cells and
+area are the standard cells after synthesis. Utilization is that of the
+floorplan over the core, with the macros and then for the cells alone. The
+pins are not placed until the place step, which has not been run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Pins
+     - Cells
+     - Cell area (um2)
+     - Macros
+     - Die (um)
+     - Utilization
+   * - ``cay_route_window``
+     - 288
+     - 15,133
+     - 2,090
+     - 0
+     - 70.1 x 70.1
+     - 45 %
+   * - ``cay_route_result``
+     - 321
+     - 15,565
+     - 2,143
+     - 0
+     - 70.8 x 70.8
+     - 45 %
+   * - ``cay_route_frontend``
+     - 421
+     - 2,674
+     - 376
+     - 1
+     - 48 x 192
+     - 43 %, cells 7 %
+   * - ``cay_route_level_upper``
+     - 2,452
+     - 11,922
+     - 2,070
+     - 4
+     - 136 x 136
+     - 46 %, cells 18 %
+   * - ``cay_route_level_route``
+     - 1,428
+     - 11,699
+     - 1,942
+     - 4
+     - 128 x 204
+     - 52 %, cells 14 %
+   * - ``cay_route_engine``
+     - 8,320
+     - 56,452
+     - 7,281
+     - 0
+     - 460 x 460
+     - 3.5 %
+
+Some input bits reach no cell and stay as unconnected pins. The result unit
+leaves 130 of its 191 ``walk_i`` bits unused (``addr``, ``done`` and
+``slot``), the front end the top five index bits of ``slot_i``, and the
+window ``s_axi_awprot_i``, ``s_axi_arprot_i`` and ``s_axi_wstrb_i``. These
+were counted in the floorplan database of the runs above.
+
+The engine carries the whole 4,096-bit word out to the levels and in from
+their read-back, so its die is 460 um square for 7,281 um2 of cells. That is
+about eleven times the area of the classifier's 140 um trie root, whose layout
+took 15.3 GB. The engine's layout is therefore not expected to finish within
+an hour, and it may not fit in the memory of a shared machine.
+
+Expected run times
+^^^^^^^^^^^^^^^^^^
+
+The estimates below compare each unit with the classifier unit of the
+nearest cells, macros and die in the layout results of *Verification*,
+Layout. Those runs shared the machine with tests and synthesis, so a run on
+an otherwise idle machine can take a third to a half of these times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Nearest classifier run
+     - Expected time, 8 threads
+     - Result
+   * - ``cay_route_window``
+     - ``cay_tcam_bank``, 15,877 cells on 74 um, 88.5 min
+     - 40 to 90 min
+     - Not run
+   * - ``cay_route_result``
+     - ``cay_tcam_bank``
+     - 40 to 90 min
+     - Not run
+   * - ``cay_route_frontend``
+     - ``cay_trie_result``, 5,088 cells and two macros, 17 min
+     - 10 to 20 min
+     - Not run
+   * - ``cay_route_level_upper``
+     - ``cay_trie_stage``, 17,201 cells and four macros on 144 um, 88 min
+     - 50 to 90 min
+     - Not run
+   * - ``cay_route_level_route``
+     - ``cay_trie_stage``
+     - 50 to 100 min
+     - Not run
+   * - ``cay_route_engine``
+     - ``cay_trie_root``, 42,226 cells on 140 um, 149 min with 6 threads
+     - Several hours
+     - Not run
+
 Deliberate test bugs
 --------------------
 
@@ -808,9 +993,9 @@ What is not yet verified
 
 * No gate-level check of the route lookup has been made. ``make gate-reset``
   and ``make gate-test`` cover the classifier's ``small`` build only.
-* No route unit has been through ``make pnr``, and the route plan's target of
-  every unit laid out at reduced size is not met. The timing above is before
-  placement.
+* No route unit has been laid out. ``make pnr-route`` has taken each unit
+  through the floorplan only, so the route plan's target of every unit laid
+  out at reduced size is not met, and the timing above is before placement.
 * The 13 ``_macros`` tests were chosen to reach every route table through
   the macros. The other route tests, ``route_formal_sim`` and the level unit
   testbench, whose bit flips need the flop model, run on the flop models

@@ -139,14 +139,13 @@ def port_delays(sdc):
     return delays
 
 
-def check_unit(work):
-    top = work.name
-    base = Path("asap7") / top / "base"
+def check_unit(work, top):
+    base = Path("asap7") / work.name / "base"
     results = work / "results" / base
     reports = work / "reports" / base
     logs = work / "logs" / base
     failures = []
-    figures = {"unit": top}
+    figures = {"unit": work.name}
 
     # Size and run time
     finish = json.loads(read(logs / "6_report.json"))
@@ -235,14 +234,18 @@ def check_unit(work):
 
 def main():
     parser = argparse.ArgumentParser(description="Check layout results against the pass criteria.")
-    parser.add_argument("work", nargs="+", type=Path, help="ORFS work folder of each unit")
+    parser.add_argument("work", nargs="+",
+                        help="ORFS work folder of each unit, named after its top module "
+                             "or followed by :MODULE")
     args = parser.parse_args()
 
     failed = 0
-    for work in args.work:
+    for argument in args.work:
+        folder, _, module = argument.partition(":")
+        work = Path(folder)
         print(f"== check {work.name}", flush=True)
         try:
-            figures, failures = check_unit(work)
+            figures, failures = check_unit(work, module or work.name)
         except (CheckError, ValueError, json.JSONDecodeError) as error:
             print(f"  FAIL: {error}")
             failed += 1

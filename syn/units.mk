@@ -120,6 +120,84 @@ ifeq ($(DESIGN_NAME),cay_trie_result)
   export MACRO_ROWS_HALO_X = 8
 endif
 
+# Route lookup units
+# These are keyed by DESIGN_NICKNAME, because the two level forms share the
+# module cay_route_level, and they read syn/route_config.mk through
+# syn/route_units_config.mk.
+
+ifeq ($(DESIGN_NICKNAME),cay_route_window)
+  # 288 pins around about 2,100 um2 of cells
+  export CORE_UTILIZATION = 45
+  export PLACE_PINS_ARGS = $(CAY_SPREAD_PINS)
+endif
+
+ifeq ($(DESIGN_NICKNAME),cay_route_result)
+  # 321 pins around about 2,100 um2 of cells
+  export CORE_UTILIZATION = 45
+  export PLACE_PINS_ARGS = $(CAY_SPREAD_PINS)
+endif
+
+ifeq ($(DESIGN_NICKNAME),cay_route_frontend)
+  # Full size, 421 pins. The VRF table is one 2048 x 39 macro, placed at the
+  # left side with its pins facing the logic, and its 166.6 um height with
+  # the margins sets the die height. The width leaves about 7 um of rows
+  # beside the macro for 376 um2 of cells.
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 48 192
+  export CORE_AREA = 1 1 47 191
+  export PLACE_PINS_ARGS = $(CAY_SPREAD_PINS)
+  export MACRO_PLACEMENT_TCL = $(CAY_ROOT)/syn/macro_side.tcl
+  export CAY_MACRO_MARGIN = 12
+  export MACRO_ROWS_HALO_X = 8
+endif
+
+ifeq ($(DESIGN_NICKNAME),cay_route_level_upper)
+  # Level 1 form at a quarter of the word: 1,024-bit words of 11 entries on
+  # one row of four 64 x 256 macros, with the stages of level 1. Every word
+  # bit is a slot data input and a read-back output, so the full 4,096-bit
+  # word would need about 1,890 um of edge for its 8,596 pins. The 2,452 pins
+  # of this form need 539 um, so the die is 136 um square. The macros stand
+  # in two columns like those of the trie stage.
+  export VERILOG_TOP_PARAMS ?= WordBits 1024 Entries 11
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 136 136
+  export CORE_AREA = 1 1 135 135
+  export PLACE_PINS_ARGS = $(CAY_SPREAD_PINS)
+  export MACRO_PLACEMENT_TCL = $(CAY_ROOT)/syn/macro_columns.tcl
+  export CAY_MACRO_MARGIN = 12
+  export CAY_MACRO_GAP = 12
+  export MACRO_ROWS_HALO_X = 8
+endif
+
+ifeq ($(DESIGN_NICKNAME),cay_route_level_route)
+  # Route level form with two of the 80 rows: 512-bit words of 5 entries on
+  # two rows of two 256 x 256 macros, with the two fanout and two mux stages
+  # of the route level. Each row stands in its own column, and the 84 um
+  # macro height with the margins sets the die height. The width leaves a
+  # band of rows about 22 um wide between the columns for the 1,942 um2 of
+  # cells.
+  export VERILOG_TOP_PARAMS ?= Table TableRoute Buckets 512 RowWords 256 WordBits 512 Entries 5 \
+    NextBuckets 20480 FanoutStages 2 MuxStages 2
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 128 204
+  export CORE_AREA = 1 1 127 203
+  export PLACE_PINS_ARGS = $(CAY_SPREAD_PINS)
+  export MACRO_PLACEMENT_TCL = $(CAY_ROOT)/syn/macro_columns.tcl
+  export CAY_MACRO_MARGIN = 12
+  export CAY_MACRO_GAP = 12
+  export MACRO_ROWS_HALO_X = 8
+endif
+
+ifeq ($(DESIGN_NICKNAME),cay_route_engine)
+  # Full size. The 8,320 pins (4,096 slot data bits out, 4,096 read-back
+  # bits in) need 1,830 um of edge, so the die is 460 um square for about
+  # 7,300 um2 of cells. The engine has no size parameter.
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 460 460
+  export CORE_AREA = 1 1 459 459
+  export PLACE_PINS_ARGS = $(CAY_SPREAD_PINS)
+endif
+
 # Per-corner timing and reset recovery reports for syn/check_pnr.py
 export POST_CTS_TCL = $(CAY_ROOT)/syn/report_corners.tcl
 export POST_FINAL_REPORT_TCL = $(CAY_ROOT)/syn/report_corners.tcl
