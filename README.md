@@ -198,7 +198,7 @@ Figures from `make test` are printed by the named test in its log under
 | Coverage of the top-level, wrappers and formal simulation tests | 90 % of lines and branches per block, every cover point | classifier 100.0 % lines and 98.9 % branches, route lookup 94.4 % lines and 100.0 % branches, every cover point hit but one excluded with its reason (`.ci/run`, revision 1.1) | `make coverage` after `make test` |
 | Mutants, classifier | every one killed, at most two waived | 27 killed, 3 proved equivalent by eqy (M04, M21, M32), none waived (`.ci/run`, revision 1.1) | `make mutants` |
 | AXI writes and reads per cycle, BREADY and RREADY high | one of each per cycle | 1.000 writes and 1.000 reads per cycle (64 of each in 64 cycles), each answered 2 cycles after acceptance | `make test`, `acl_axi_throughput` |
-| Synthesis, full size | 450 MHz at the slow corner | +482 ps worst slack before placement, met | `make synth` |
+| Synthesis, full size | 450 MHz at the slow corner | +487.4 ps worst slack before placement, met (revision 1.1) | `make synth` |
 | CI run time, 8 cores, both blocks | about half an hour | 1,568 s, every step passed (lint 166 s, test 682 s, elab 333 s, coverage 1 s, formal 68 s, mutants 1,001 s), beside no other job | `.ci/run` on a clean clone with an empty HOME |
 | CI run time, 2 cores | about half an hour | missed: stopped after 96 minutes in `make test` with 19 of 89 tests passed and none failed, beside layouts on the other cores; 5,645 s in the last complete run, before the shared builds | `.ci/run` under `taskset -c 0,1` |
 
@@ -217,22 +217,23 @@ changes while the set still fits:
 Full-size synthesis (`make synth`, ORFS Yosys and OpenSTA for ASAP7 at the
 slow corner, before placement, ideal clock, 2,222 ps). Each group of tables
 holds its own clock-gated slot register, loaded by the update engine, so that
-no net of the top level other than the reset has more than 64 loads. These
-figures are from the RTL of release 1.0. Revision 1.1 adds one clock gate to
-each of the 2,048 rule entries, and `make synth` has not been run on it:
+no net of the top level other than the reset has more than 64 loads. The
+figures are from revision 1.1, which adds a field clock gate to each of the
+2,048 rule entries. `make synth NPROC=2` took 53 minutes at nice 10 beside a
+layout run, with a peak of 3.4 GB:
 
 | Figure | Value |
 |--------|-------|
-| Cells | 4,284,867 |
+| Cells | 4,290,540 |
 | Flops | 711,566 |
-| Clock gates | 2,088 |
+| Clock gates | 4,136 |
 | Macros | 480 `fakeram7_256x256`, 34 `fakeram7_2048x39`, 16 `fakeregfile_128x64` |
 | Area | 2.06 mm2, of which 1.44 mm2 in macros |
-| Worst slack, register to register | +482 ps (bank entry select to an entry's clock gate) |
-| Worst slack, input to register | +611 ps (`test_en_i` to a bank's clock gates) |
-| Worst slack, register to output | +1,317 ps |
+| Worst slack, register to register | +487.4 ps (a bank's retire copy strobe `retire_q` to an entry's clock gate) |
+| Worst slack, input to register | +611.1 ps (`test_en_i` to a bank's clock gates) |
+| Worst slack, register to output | +1,314.3 ps (result queue read pointer to `result_o`) |
 | Worst slack, input to output | no path |
-| Window buffer to the farthest slot register gate | +573 ps (write address buffer valid, through the engine's load enable) |
+| Window buffer to the farthest slot register gate | +582.0 ps (write address buffer valid, through the engine's load enable) |
 | AXI inputs past the register window | no path |
 
 The named paths and the logic delay of each bank stage (every one under
@@ -252,21 +253,25 @@ more edge (layout section of `doc/verification.rst`). The logic that the rule
 array and the label tries hold around their child units (slot register
 copies, key assembly, rule valid read select, read-back merge) and the top
 level are in no layout run and are timed only by `make synth`. All nine
-units passed. The rule bank, the range encoder and the trie result table were
-laid out on revision 1.1 and the other six on release 1.0 (Revision 1.1 below says which of them 1.1 maps to the same
-netlist). Those runs had 6 or 8 threads, most of them beside tests and
-synthesis:
+units passed. Six were laid out on revision 1.1 with `make pnr-<unit>
+PNR_CORES=8 PNR_DIR=build/pnr`, one layout at a time with 8 threads, and
+`python3 syn/check_pnr.py build/pnr/<unit>` printed PASS for each.
+Synthesis, gate-level builds and test builds ran beside the last three
+(trie root, trie stage and key front end) at nice 10. The update engine and
+the register window keep their release 1.0 layouts, because revision 1.1
+synthesizes them to the same netlists (Revision 1.1 below). The resolve's
+layout is still that of release 1.0:
 
 | Unit | Size | Result | Measured by |
 |------|------|--------|-------------|
 | `cay_tcam_bank` | 8 of 128 entries, 553 pins, 74 um square die, 15,877 cells, 2,496 um2 at 48 % | passed on revision 1.1: 15,346 nets routed, none unrouted, no overflow, 0 DRC after seven passes (6,871 after the first); setup +530.7 ps (WC), +587.9 ps (BC); hold +39.1 ps (WC), +39.7 ps (BC); recovery +1,631.0 ps and removal +36.3 ps (WC); 88.5 minutes with 8 threads (detailed routing 65 minutes) on a machine shared with tests, synthesis and other jobs, 7.1 GB | `make pnr-cay_tcam_bank PNR_CORES=8 PNR_DIR=build/pnr` |
-| `cay_trie_stage` | 64 words, 2,601 pins, 4 macros, 144 um square die, 17,201 cells, 7,871 um2 at 39 % | passed: 16,371 nets routed, none unrouted, no overflow, 0 DRC; setup +313.2 ps (WC), +1,135.3 ps (BC); hold +34.8 ps (WC), +23.8 ps (BC); recovery +1,597.9 ps and removal +69.2 ps (WC); 88 minutes with 8 threads on a shared machine, 10.3 GB | `make pnr-cay_trie_stage PNR_CORES=8` |
-| `cay_reg_window` | full size with the registered AXI channels, 1,213 pins, 22,610 cells, 3,033 um2 at 48 % | passed: 22,504 nets routed, none unrouted, no overflow, 0 DRC; setup +983.4 ps (WC), +1,438.2 ps (BC); hold +52.2 ps (WC), +34.3 ps (BC); recovery +1,186.4 ps and removal +33.3 ps (WC); 72 minutes, 8.3 GB | `make pnr-cay_reg_window PNR_CORES=8` |
+| `cay_trie_stage` | 64 words, 2,601 pins, 4 macros, 144 um square die, 17,034 cells, 7,844 um2 at 39 % | passed on revision 1.1: 16,203 nets routed, none unrouted, no overflow, 0 DRC after five passes (4,586 after the first); setup +283.0 ps (WC), +1,092.2 ps (BC); hold +36.2 ps (WC), +21.0 ps (BC); recovery +1,621.0 ps and removal +41.2 ps (WC); 23.1 minutes (detailed routing 14 minutes), 10.4 GB | `make pnr-cay_trie_stage PNR_CORES=8 PNR_DIR=build/pnr` |
+| `cay_reg_window` | full size with the registered AXI channels, 1,213 pins, 22,610 cells, 3,033 um2 at 48 % | passed on release 1.0, whose netlist 1.1 keeps: 22,504 nets routed, none unrouted, no overflow, 0 DRC; setup +983.4 ps (WC), +1,438.2 ps (BC); hold +52.2 ps (WC), +34.3 ps (BC); recovery +1,186.4 ps and removal +33.3 ps (WC); 72 minutes, 8.3 GB | `make pnr-cay_reg_window PNR_CORES=8` |
 | `cay_port_range` | full size, 147 pins, 11,686 cells, 1,364 um2 at 48 % | passed on revision 1.1: 11,115 nets routed, none unrouted, no overflow, 0 DRC; setup +618.3 ps (WC), +637.9 ps (BC); hold +32.8 ps (WC), +30.4 ps (BC); recovery +1,185.3 ps and removal +60.5 ps (WC); 14.8 minutes with 8 threads beside tests and mutants, 7.4 GB | `make pnr-cay_port_range PNR_CORES=8 PNR_DIR=build/pnr` |
-| `cay_key_frontend` | full size, 875 pins, 30,090 cells, 4,127 um2 at 51 % | passed: 29,033 nets routed, none unrouted, no overflow, 0 DRC; setup +625.0 ps (WC), +642.9 ps (BC); hold +27.2 ps (WC), +18.3 ps (BC); recovery +1,069.9 ps and removal +21.4 ps (WC); 72 minutes, 10.1 GB | `make pnr-cay_key_frontend PNR_CORES=8` |
-| `cay_update_engine` | full size, 1,125 pins, 68 um die (set by the pins), 8,481 cells, 956 um2 at 22 % | passed: 7,745 nets routed, none unrouted, no overflow, 0 DRC; setup +853.5 ps (WC), +1,125.2 ps (BC); hold +50.1 ps (WC), +46.9 ps (BC); recovery +1,241.9 ps and removal +39.4 ps (WC); 25 minutes, 5.0 GB | `make pnr-cay_update_engine PNR_CORES=8` |
-| `cay_trie_root` | full size, 2,504 pins, 140 um square die (set by the pins), 42,226 cells, 4,704 um2 at 25 % | passed at the second attempt: 40,915 nets routed, none unrouted, no overflow, 0 DRC after seven passes (10,025 after the first); setup +484.7 ps (WC), +889.6 ps (BC); hold +26.2 ps (WC), +30.2 ps (BC); recovery +1,126.4 ps and removal +46.2 ps (WC); 149 minutes with 6 threads, detailed routing 96 minutes, 15.3 GB. The first attempt, beside a two-core CI run, was stopped at 80 % of the first detailed routing pass | `make pnr-cay_trie_root PNR_CORES=6` |
-| `cay_trie_result` | 2,048 of 16,384 entries, 236 pins, 2 macros, 92 x 192 um die, 5,123 cells, 6,999 um2 at 41 % | passed on revision 1.1, with hold repaired at the 50 ps margin of `syn/units.mk`: 1,268 nets routed, none unrouted, no overflow, 0 DRC; setup +897.7 ps (WC), +1,341.1 ps (BC); hold +35.1 ps (WC), +23.7 ps (BC); recovery +1,619.7 ps and removal +74.7 ps (WC); 5.5 minutes with 8 threads beside tests and mutants, 4.1 GB. On release 1.0 it passed at the second attempt; the first, with no margin, missed hold by 28.9 ps (WC) and 8.0 ps (BC) from the slot data inputs to the macro write data pins | `make pnr-cay_trie_result PNR_CORES=8 PNR_DIR=build/pnr` |
+| `cay_key_frontend` | full size, 875 pins, 8,586 um2 die, 30,172 cells, 4,140 um2 at 51 % | passed on revision 1.1: 29,125 nets routed, none unrouted, no overflow, 0 DRC after four passes (7,252 after the first); setup +630.8 ps (WC), +644.7 ps (BC); hold +25.9 ps (WC), +19.4 ps (BC); recovery +1,100.6 ps and removal +25.0 ps (WC); 22.6 minutes (detailed routing 12 minutes), 10.1 GB | `make pnr-cay_key_frontend PNR_CORES=8 PNR_DIR=build/pnr` |
+| `cay_update_engine` | full size, 1,125 pins, 68 um die (set by the pins), 8,481 cells, 956 um2 at 22 % | passed on release 1.0, whose netlist 1.1 keeps: 7,745 nets routed, none unrouted, no overflow, 0 DRC; setup +853.5 ps (WC), +1,125.2 ps (BC); hold +50.1 ps (WC), +46.9 ps (BC); recovery +1,241.9 ps and removal +39.4 ps (WC); 25 minutes, 5.0 GB | `make pnr-cay_update_engine PNR_CORES=8` |
+| `cay_trie_root` | full size, 2,504 pins, 140 um square die (set by the pins), 42,233 cells, 4,701 um2 at 25 % | passed on revision 1.1: 40,911 nets routed, none unrouted, no overflow, 0 DRC after seven passes (10,185 after the first); setup +398.1 ps (WC), +910.9 ps (BC); hold +29.2 ps (WC), +21.4 ps (BC); recovery +1,143.9 ps and removal +32.4 ps (WC); 57.1 minutes (detailed routing 41 minutes), 15.9 GB | `make pnr-cay_trie_root PNR_CORES=8 PNR_DIR=build/pnr` |
+| `cay_trie_result` | 2,048 of 16,384 entries, 236 pins, 2 macros, 92 x 192 um die, 5,123 cells, 6,999 um2 at 41 % | passed on revision 1.1, with hold repaired at the 50 ps margin of `syn/units.mk`: 1,268 nets routed, none unrouted, no overflow, 0 DRC after five passes (77 after the first); setup +897.7 ps (WC), +1,341.1 ps (BC); hold +35.1 ps (WC), +23.7 ps (BC); recovery +1,619.7 ps and removal +74.7 ps (WC); 5.5 minutes beside tests and mutants, 4.1 GB. Without the margin, the first layout of release 1.0 missed hold by 28.9 ps (WC) from the slot data inputs to the macro write data pins | `make pnr-cay_trie_result PNR_CORES=8 PNR_DIR=build/pnr` |
 | `cay_resolve` | full size, 2,323 pins, 18 macros placed by `syn/macro_resolve.tcl`, 200 x 192 um die, 53,449 cells, 17,576 um2 at 47 % with the macros | passed at the second attempt, with hold repaired at a 50 ps margin: 49,729 nets routed, none unrouted, no overflow, 0 DRC after seven passes (11,137 after the first); setup +516.4 ps (WC), +592.0 ps (BC); hold +71.1 ps (WC), +33.6 ps (BC); recovery +1,054.3 ps and removal +91.5 ps (WC); clock tree synthesis to the end in 84 minutes with 6 threads (detailed routing 66 minutes), 17.6 GB, on the placement of the first attempt (49 minutes beside a CI run). The first attempt routed with 0 DRC but missed hold at BC by 5.4 ps from the counter flops to a register file's write data pins | `make pnr-cay_resolve PNR_CORES=6` |
 
 Gate level, on the netlist of the `small` build (one bank of 16 rules, 64 trie
