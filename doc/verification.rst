@@ -641,8 +641,8 @@ missing.
      - Met (a copy with the operand load forced failed)
    * - Bank stages of at most 1.1 ns of logic
      - ``make synth``, *Timing*, named paths and bank stages
-     - Met before placement for the logic. The compare stage holds 618 ps
-       of logic and 998 ps on the unplaced epoch net (1,616 ps in all). No
+     - Met before placement for the logic. The compare stage holds 619 ps
+       of logic and 1,033 ps on the unplaced epoch net (1,652 ps in all). No
        bank of 128 entries has been laid out
    * - In-bank and cross-bank priority encoders, 2,048 x 64-bit action SRAM
      - ``make test``, ``match_unit`` and the scoreboard of every top-level
@@ -833,8 +833,8 @@ missing.
      - Met in all nine units
    * - Full-size design synthesized and timed at 450 MHz
      - ``make synth``
-     - Met before placement, +482 ps register to register, +611 ps input to
-       register, +1,317 ps register to output
+     - Met before placement on revision 1.1, +487.4 ps register to
+       register, +611.1 ps input to register, +1,314.3 ps register to output
    * - Every timing exception with a reason
      - ``syn/cay_acl.sdc``
      - Met. The constraints hold no exception
@@ -1763,48 +1763,52 @@ operation.
    * - ``rst_ni`` at the top level
      - 1
      - 20,204
-     - 1,791
+     - 1,790.5
    * - ``retire_q`` in each bank (retire copy strobe to the entry clock gates)
      - 1
      - 128
-     - 487
+     - 487.4
    * - ``epoch_q`` in each bank (key epoch to the entries' label select)
      - 1
      - 641
-     - 587
+     - 551.1
    * - ``test_en_i`` in each bank
      - 1
-     - 130
-     - 627
+     - 258
+     - 627.2
    * - ``copy_half_q`` in each bank (retire copy controls)
      - 2
      - 256
-     - 678
+     - 677.9
+   * - ``write_fields_q`` in each bank (field write to the entries' field clock
+       gates)
+     - 1
+     - 129
+     - 734.2
    * - ``key_q`` in each bank (key operands)
      - 120
      - 129
-     - 1,566
-   * - ``write_valid_q``, ``wvalid_q``, ``write_fields_q``, ``write_label_q``
-       in each bank
-     - 6
+     - 1,566.2
+   * - ``write_valid_q``, ``wvalid_q``, ``write_label_q`` in each bank
+     - 5
      - 257
-     - 1,649
+     - 1,649.2
    * - ``cover_q`` in each bank
      - 40
      - 129
-     - 1,754
+     - 1,754.0
    * - ``label_value_q``, ``label_care_q`` in each bank
      - 80
      - 257
-     - 1,786
+     - 1,786.3
    * - ``rst_ni`` in each bank
      - 1
      - 261
-     - 1,794
+     - 1,793.8
    * - ``value_q``, ``care_q`` in each bank
      - 160
      - 129
-     - 1,888
+     - 1,887.5
 
 The epoch, retire and copy controls of the tries, ranges and front end, and
 the trie row select, fan out inside the modules that take them, where
@@ -1813,12 +1817,10 @@ synthesis buffers them, so none of them reaches 64 loads.
 Results
 ~~~~~~~
 
-The figures below come from ``make synth`` on the default build of release
-1.0, with the slot registers in the units and the registered AXI channels of
-the register window. It was not run on revision 1.1, which adds a clock gate
-to each rule entry.
-The whole target took 38 minutes on a machine shared with a layout run and the
-tests, and the top-level OpenSTA run about 3.4 GB.
+The figures below come from ``make synth NPROC=2`` on the default build of
+revision 1.1, which adds a field clock gate to each rule entry. The target
+took 53 minutes (3,199 s) at ``nice`` 10 beside a layout run, and the
+top-level OpenSTA run peaked at 3.4 GB.
 
 .. list-table:: Full-size netlist
    :header-rows: 1
@@ -1826,16 +1828,16 @@ tests, and the top-level OpenSTA run about 3.4 GB.
    * - Figure
      - Value
    * - Cells
-     - 4,284,867
+     - 4,290,540
    * - Flops
      - 711,566
    * - Clock gates
-     - 2,088
+     - 4,136, all latches in ``cay_clock_gate``
    * - Macros
      - 480 ``fakeram7_256x256``, 34 ``fakeram7_2048x39``, 16
        ``fakeregfile_128x64``
    * - Area
-     - 2,061,042 um2, of which 1,438,400 um2 in macros
+     - 2,062,039 um2, of which 1,438,400 um2 in macros
 
 .. list-table:: Worst slack of each path group (ps)
    :header-rows: 1
@@ -1844,13 +1846,13 @@ tests, and the top-level OpenSTA run about 3.4 GB.
      - Slack
      - Path
    * - reg2reg
-     - 482
-     - Bank entry select register to an entry's clock gate (bank run)
+     - 487.4
+     - Retire copy strobe ``retire_q`` to an entry's clock gate (bank run)
    * - in2reg
-     - 611
+     - 611.1
      - ``test_en_i`` to a bank's clock gates
    * - reg2out
-     - 1,317
+     - 1,314.3
      - Result queue read pointer to ``result_o``
    * - in2out
      - none
@@ -1858,8 +1860,10 @@ tests, and the top-level OpenSTA run about 3.4 GB.
 
 OpenSTA checks the enable of a latch-based clock gate against the falling
 edge, when the latch opens, and allows time borrowing up to the rising edge.
-The worst path of the bank run (entry select to an entry's gate) ends at such
-a latch, with half a cycle to spare before borrowing.
+The worst path of the bank run (``retire_q`` to an entry's gate) ends at such
+a latch, with half a cycle to spare before borrowing. Its 426 ps of fan-out
+delay is the unbuffered ``retire_q`` net, which drives the gates of all 128
+entries.
 
 Every AXI input of the register window ends in the window's channel buffers,
 and every AXI output is driven by a flop, so the input-to-output group is
@@ -1872,8 +1876,8 @@ to the clock gate of the source trie's far slot register, at +192 ps, and
 ``s_axi_wvalid_i`` reached ``s_axi_wready_o`` at +1,241 ps. The load enable
 now starts at the window's flops. The worst top-level register path runs from
 the valid flop of the window's write address buffer, through the engine's pop
-and load enable, to the same gate, at +573 ps. From the engine's own flops the
-slot register gates of every unit are reached with +841 ps. Wires are not
+and load enable, to the same gate, at +582.0 ps. From the engine's own flops
+the slot register gates of every unit are reached with at least +816.4 ps. Wires are not
 counted before placement (design review R23 and R25).
 
 The key and result ports each belong to one unit, the key ports to the key
@@ -1889,13 +1893,13 @@ handshakes, which the front end and the engine count:
      - Slack
    * - ``key_valid_i``
      - Engine in-flight counters, through the key handshake
-     - 1,291
+     - 1,330.7
    * - ``result_ready_i``
      - Engine in-flight counters, through the result handshake
-     - 1,414
+     - 1,467.7
    * - ``result_ready_i``
      - Front end key ready register, through the returned credit
-     - 1,377
+     - 1,434.6
 
 No path from ``key_i`` leaves the front end.
 
@@ -1909,74 +1913,73 @@ No path from ``key_i`` leaves the front end.
      - Logic
    * - Slot registers to the tables and banks (array copy to a bank's
        request gate)
-     - 635
-     - 339
+     - 635.4
+     - 338.6
      - 0
-     - 339
+     - 338.6
    * - Hit vector into the bank encoders (bank encode stage)
-     - 1,599
-     - 616
+     - 1,652.8
+     - 561.5
      - 0
-     - 616
+     - 561.5
    * - Trie access cycle (rank popcount, base add, address mux to 16 macro
        address pins)
-     - 803
-     - 1,369
-     - 532
-     - 837
+     - 914.1
+     - 1,257.9
+     - 530.9
+     - 727.0
    * - Trie data cycle (macro read data, row select, node decode, walk
        register)
-     - 993
-     - 1,195
+     - 1,015.0
+     - 1,198.3
      - 0
-     - 1,195
+     - 1,198.3
    * - Root epoch select and root decode
-     - 1,232
-     - 971
+     - 1,249.9
+     - 960.2
      - 0
-     - 971
+     - 960.2
    * - Counter bypass (read slot decode, forward select)
-     - 894
-     - 1,292
-     - 553
-     - 739
+     - 924.5
+     - 1,261.3
+     - 552.8
+     - 708.5
    * - Register window read mux (read select to the read response buffer)
-     - 1,660
-     - 553
+     - 1,658.8
+     - 554.6
      - 0
-     - 553
+     - 554.6
    * - Bank operand load (assembly stage, to the bank pins)
-     - 768
-     - 205
+     - 763.8
+     - 209.9
      - 0
-     - 205
+     - 209.9
    * - Bank compare stage
-     - 587
-     - 1,616
-     - 998
-     - 618
-   * - Bank entry write
-     - 482
-     - 629
-     - 0
-     - 629
+     - 551.1
+     - 1,652.0
+     - 1,033.3
+     - 618.7
+   * - Bank entry write (retire copy strobe to an entry's clock gate)
+     - 487.4
+     - 623.6
+     - 426.2
+     - 197.4
    * - Cross-bank encode stage
-     - 1,700
-     - 512
+     - 1,646.0
+     - 567.5
      - 0
-     - 512
+     - 567.5
 
 In the compare stage the key's epoch register drives 641 pins in the 128
-entries (580 fF), which takes 1.0 ns before placement. Every bank stage holds
-at most 629 ps of logic (the entry write), so the banks keep one cycle per
-stage and meet the 1.1 ns per stage of the requirements. This holds for logic
-only. The compare stage arrives at 1,616 ps, of which 998 ps is the unplaced
-epoch net, and no bank of 128 entries has been laid out (``make pnr`` lays out
-8 entries), so the delay of that net on the die is not known. The write data of
+entries, which takes 1.0 ns before placement. Every bank stage holds at most
+619 ps of logic (the compare stage), so the banks keep one cycle per stage and
+meet the 1.1 ns per stage of the requirements. This holds for logic only. The
+compare stage arrives at 1,652 ps, of which 1,033 ps is the unplaced epoch
+net, and no bank of 128 entries has been laid out (``make pnr`` lays out 8
+entries), so the delay of that net on the die is not known. The write data of
 a rule reaches its entries through a register in each bank, loaded at the
 assembly step, so that the slot register drives 16 bank registers instead of
-2,048 entries. The bank figures come from the bank run, which the change left
-as it was.
+2,048 entries.
 
 
 Layout
