@@ -823,11 +823,13 @@ missing.
    * - Layout of every unit, all nets routed, no router DRC violation, no
        negative setup or hold slack at WC and BC
      - ``make pnr``, see *Layout*
-     - Met. All nine units pass, with the tightest setup at +313.2 ps
-       (``cay_trie_stage``, WC) and the tightest hold at +18.3 ps
-       (``cay_key_frontend``, BC). The logic around the array's banks and
-       the tries' stages and the top level are in no layout run (Known
-       issues, Logic in no layout run)
+     - Met for eight of the nine units on their revision 1.1 netlists,
+       with the tightest setup at +283.0 ps (``cay_trie_stage``, WC) and the
+       tightest hold at +19.4 ps (``cay_key_frontend``, BC). The resolve
+       passed on release 1.0, and its 1.1 netlist is not laid out (Known
+       issues, Layout of the resolve on revision 1.1). The logic around the
+       array's banks and the tries' stages and the top level are in no
+       layout run (Known issues, Logic in no layout run)
    * - Separate minimum and maximum delays on every port
      - ``make pnr``, see *Layout*, pass criteria
      - Met in all nine units
@@ -2131,26 +2133,28 @@ reports before being run again.
   it wrote a DRC report, so the violation types are not known. The bank is
   now laid out on a 100 um die with the pins spread.
 
-The table gives the last run of each unit. Slacks are in ps (setup and hold
-at WC / BC), from the routed design where a run finished and otherwise after
-clock tree synthesis from ``cay_cts_corners.rpt``. Cells are counted after
-detailed placement. Run times are wall times on a shared machine. The rule
-bank was run on revision 1.1 and the other units on release 1.0, each with 6
-or 8 threads (``PNR_CORES``), most of them beside the tests and synthesis. The resolve's routing had the
-machine but for small unit test builds in scheduler groups at nice 19.
-``syn/check_pnr.py`` was run again on the build folders of the seven units
-still on disk and printed PASS for each. The folders of the release 1.0
-rule bank and the trie stage were removed after their runs, so the trie
-stage's figures are those the check printed when it ran. The check printed
-PASS for the revision 1.1 rule bank.
+The table gives the layout of each unit's revision 1.1 netlist. Slacks are
+in ps (setup and hold at WC / BC) from the routed design. Cells are counted
+after detailed placement. Run times are wall times on a shared machine.
+Six units were laid out on revision 1.1 with ``make pnr-<unit> PNR_CORES=8
+PNR_DIR=build/pnr``, one layout at a time with 8 threads, and ``python3
+syn/check_pnr.py build/pnr/<unit>`` printed PASS for each. The range encoder
+and the trie result table ran beside tests and mutants, and the rule bank
+beside tests and synthesis. The trie root, the trie stage and the key front
+end ran while synthesis, gate-level builds and test builds ran beside them
+at ``nice`` 10. The update engine and the register window keep their release
+1.0 layouts, because revision 1.1 synthesizes them to the same netlists (see
+below). Their build folders passed ``syn/check_pnr.py`` again after the
+runs. The resolve's layout is still that of release 1.0, whose routing had
+the machine but for small unit test builds in scheduler groups at nice 19.
 
 Linux gives each login session its own scheduler group (autogroup) and shares
 the cores between groups before ``nice`` counts. A layout started from one
 session and builds started from three others therefore got about 1.1 of six
 cores, whatever their ``nice`` values. Setting the other groups to nice 19
 (``echo 19 > /proc/<pid>/autogroup``) gave the layout's detailed routing 4.6
-cores. The first detailed routing pass of the trie root took 42 minutes, most
-of it before that setting.
+cores. On release 1.0, the first detailed routing pass of the trie root took
+42 minutes, most of it before that setting.
 
 .. list-table:: Layout results
    :header-rows: 1
@@ -2164,87 +2168,85 @@ of it before that setting.
      - Detailed routing
      - Time, memory
    * - ``cay_key_frontend``
-     - full, 92 x 92 um (51 %)
-     - 30,090
-     - 625.0 / 642.9 (routed)
-     - 27.2 / 18.3 (routed)
+     - full, 8,586 um2 (51 %)
+     - 30,172
+     - 630.8 / 644.7
+     - 25.9 / 19.4
      - 0
-     - 0 violations after four passes (7,270 after the first), 29,033 nets
-       routed, passed
-     - 72 min with 8 threads, 10.1 GB
+     - 0 violations after four passes (7,252 after the first), 29,125 nets
+       routed, passed on revision 1.1
+     - 22.6 min with 8 threads (detailed routing 12 min), 10.1 GB
    * - ``cay_update_engine``
      - full, 68 x 68 um (22 %, set by 1,125 pins)
      - 8,481
-     - 853.5 / 1,125.2 (routed)
-     - 50.1 / 46.9 (routed)
+     - 853.5 / 1,125.2
+     - 50.1 / 46.9
      - 0
      - 0 violations after three passes (1,024 after the first), 7,745 nets
-       routed, passed
+       routed, passed on release 1.0
      - 25 min with 8 threads, 5.0 GB
    * - ``cay_port_range``
-     - full, 55 x 55 um (48 %)
-     - 11,596
-     - 611.2 / 635.8 (routed)
-     - 39.2 / 30.3 (routed)
+     - full, 3,086 um2 (48 %)
+     - 11,686
+     - 618.3 / 637.9
+     - 32.8 / 30.4
      - 0
-     - 0 violations after four passes (2,654 after the first), 11,033 nets
-       routed, passed
-     - 34 min with 8 threads, 5.2 GB
+     - 0 violations after seven passes (2,890 after the first), 11,115 nets
+       routed, passed on revision 1.1
+     - 14.8 min with 8 threads (detailed routing 8 min), 7.4 GB
    * - ``cay_reg_window``
      - full, registered AXI channels, 81 x 81 um (48 %)
      - 22,610
-     - 983.4 / 1,438.2 (routed)
-     - 52.2 / 34.3 (routed)
+     - 983.4 / 1,438.2
+     - 52.2 / 34.3
      - 0
      - 0 violations after four passes (5,607 after the first), 22,504 nets
-       routed, passed
+       routed, passed on release 1.0
      - 72 min with 8 threads, 8.3 GB
    * - ``cay_trie_root``
      - full, 140 x 140 um (25 %, set by 2,504 pins)
-     - 42,226
-     - 484.7 / 889.6 (routed)
-     - 26.2 / 30.2 (routed)
+     - 42,233
+     - 398.1 / 910.9
+     - 29.2 / 21.4
      - 0
-     - 0 violations after seven passes (10,025, 1,120, 673, 29, 1, 1, 0),
-       40,915 nets routed, passed at the second attempt. The first, beside
-       a two-core CI run, was stopped at 80 % of the first pass
-     - 149 min with 6 threads (detailed routing 96 min), 15.3 GB
+     - 0 violations after seven passes (10,185, 1,194, 684, 13, 1, 1, 0),
+       40,911 nets routed, passed on revision 1.1
+     - 57.1 min with 8 threads (detailed routing 41 min), 15.9 GB
    * - ``cay_trie_result``
      - 2,048 entries, 92 x 192 um (41 % with the macros)
-     - 5,088 and 2 macros
-     - 882.6 / 1,330.8 (routed)
-     - 37.2 / 23.9 (routed)
+     - 5,123 and 2 macros
+     - 897.7 / 1,341.1
+     - 35.1 / 23.7
      - 0
-     - 0 violations, 1,233 nets routed, passed at the second attempt with
-       ``HOLD_SLACK_MARGIN`` 50 ps. The first attempt routed cleanly but
-       missed hold by 28.9 ps (WC) and 8.0 ps (BC) from ``slot_data_i`` to
-       the macro write data pins, which hold repair at global routing had
-       met with no margin
-     - 17 min with 6 threads beside another layout, 3.8 GB
+     - 0 violations after five passes (77, 11, 2, 2, 0), 1,268 nets routed,
+       passed on revision 1.1 with ``HOLD_SLACK_MARGIN`` 50 ps. Without the
+       margin, the first layout of release 1.0 routed cleanly but missed
+       hold by 28.9 ps (WC) and 8.0 ps (BC) from ``slot_data_i`` to the
+       macro write data pins
+     - 5.5 min with 8 threads (detailed routing 2 min), 4.1 GB
    * - ``cay_trie_stage``
      - 64 words, 144 x 144 um (39 % with the macros)
-     - 17,201 and 4 macros
-     - 313.2 / 1,135.3 (routed)
-     - 34.8 / 23.8 (routed)
+     - 17,034 and 4 macros
+     - 283.0 / 1,092.2
+     - 36.2 / 21.0
      - 0
-     - 0 violations after six passes (3,976 after the first), 16,371 nets
-       routed, passed
-     - 88 min with 8 threads, 10.3 GB
+     - 0 violations after five passes (4,586, 1,080, 820, 49, 0), 16,203
+       nets routed, passed on revision 1.1
+     - 23.1 min with 8 threads (detailed routing 14 min), 10.4 GB
    * - ``cay_tcam_bank``
      - 8 entries, 74 x 74 um (48 %)
      - 15,877
-     - 530.7 / 587.9 (routed)
-     - 39.1 / 39.7 (routed)
+     - 530.7 / 587.9
+     - 39.1 / 39.7
      - 0
      - 0 violations after seven passes (6,871 after the first), 15,346
-       nets routed, passed on revision 1.1 (``make pnr-cay_tcam_bank
-       PNR_CORES=8 PNR_DIR=build/pnr``)
+       nets routed, passed on revision 1.1
      - 88.5 min with 8 threads (detailed routing 65 min), 7.1 GB
    * - ``cay_resolve``
      - full, 200 x 192 um (47 % with the macros)
      - 53,449 and 18 macros
-     - 516.4 / 592.0 (routed)
-     - 71.1 / 33.6 (routed)
+     - 516.4 / 592.0
+     - 71.1 / 33.6
      - 0
      - 0 violations after seven passes (11,137, 1,443, 686, 10, 1, 1, 0),
        49,729 nets routed, passed at the second attempt with
@@ -2258,19 +2260,22 @@ of it before that setting.
        run
 
 Revision 1.1 changed the rule entry's clock gating, so the rule bank was laid
-out again. The other eight units were laid out on release 1.0, and their
-RTL changed in revision 1.1 by names and by the shared slot decode only. Each
-was synthesized with ``make synth-unit UNIT=<unit> NPROC=2`` on a worktree of
-release 1.0 and on revision 1.1, and the two were compared by cells, flops,
-clock gates, area and worst slack per path group. Where the two differ, the
-RTL of both releases was also checked for equivalence in Yosys
-(``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct``, ``equiv_status
--assert``) with flops matched by name and the slot register and memory
-macros as boxes. That check compares every flop's next state and every
-output, but not clock nets, which neither change touches. The rule bank was
-compared with the tree of its new layout, at the layout's 8 entries.
+out again. The RTL of the other eight units changed by names, by the shared
+slot decode and, in the register window, by the command error mask, which a
+package function now builds because Icarus cannot parse a struct pattern with
+member names. Each unit was synthesized with ``make synth-unit UNIT=<unit>
+NPROC=2`` on a worktree of release 1.0 and on revision 1.1, and the two were
+compared by cells, flops, clock gates, area and worst slack per path group.
+Where the two differ, the RTL of both releases was also checked for
+equivalence in Yosys (``equiv_make``, ``equiv_simple -seq 2``,
+``equiv_induct``, ``equiv_status -assert``) with flops matched by name and
+the slot register and memory macros as boxes. That check compares every
+flop's next state and every output, but not clock nets, which neither change
+touches. The rule bank was compared with the tree of its new layout, at the
+layout's 8 entries. A unit that maps differently was laid out again on
+revision 1.1, and its new layout is the one in the table above.
 
-.. list-table:: Revision 1.1 against the netlists of the laid-out units
+.. list-table:: Revision 1.1 against the release 1.0 netlists of each unit
    :header-rows: 1
 
    * - Unit
@@ -2280,11 +2285,13 @@ compared with the tree of its new layout, at the layout's 8 entries.
    * - ``cay_update_engine``
      - 5,963 / 5,963
      - 1,752.7, 1,398.4, 1,436.8 / the same
-     - Same netlist statistics and slacks, so the layout stands
+     - Same netlist statistics and slacks, so the release 1.0 layout stands
    * - ``cay_reg_window``
      - 20,324 / 20,324
      - 1,458.9, 1,260.7, 1,476.0 / the same
-     - Same netlist statistics and slacks, so the layout stands
+     - Netlist text equal to that of 1.0 once the ``src`` attributes
+       (source line numbers) are removed, with the mask function in place,
+       so the release 1.0 layout stands
    * - ``cay_tcam_bank`` (8 entries)
      - 15,032 / 15,032
      - 720.9, 545.7, 1,494.5 / the same
@@ -2292,33 +2299,33 @@ compared with the tree of its new layout, at the layout's 8 entries.
    * - ``cay_key_frontend``
      - 23,366 / 23,462
      - 1,524.3, 636.2, 1,561.4 / 1,535.5, 636.2, 1,566.5
-     - Mapped differently, logic equivalent (4,287 points proven). The
-       layout is that of 1.0
+     - Mapped differently, logic equivalent (4,287 points proven). Laid out
+       on 1.1
    * - ``cay_port_range``
      - 10,323 / 10,402
      - 1,633.1, 636.2, 1,586.7 / 1,623.3, 636.2, 1,586.7
-     - Mapped differently, logic equivalent (1,803 points proven). The
-       layout is that of 1.0
+     - Mapped differently, logic equivalent (1,803 points proven). Laid out
+       on 1.1
    * - ``cay_trie_result``
      - 1,239 / 1,319
      - 1,695.4, 572.8, 1,423.1 / 1,700.9, 481.5, 1,423.1
-     - Mapped differently, logic equivalent (1,433 points proven). The
-       layout is that of 1.0
+     - Mapped differently, logic equivalent (1,433 points proven). Laid out
+       on 1.1
    * - ``cay_trie_root``
      - 37,566 / 37,484
      - 1,223.8, 1,403.8, 1,359.2 / 1,172.3, 1,399.7, 1,359.1
-     - Mapped differently, logic equivalent (11,949 points proven). The
-       layout is that of 1.0
+     - Mapped differently, logic equivalent (11,949 points proven). Laid out
+       on 1.1
    * - ``cay_trie_stage`` (1,024 words)
      - 20,122 / 19,935
      - 965.0, 362.8, 1,374.4 / 949.9, 423.6, 1,375.0
-     - Mapped differently, logic equivalent (20,705 points proven). The
-       layout (64 words) is that of 1.0
+     - Mapped differently, logic equivalent (20,705 points proven). Laid out
+       on 1.1 at 64 words
    * - ``cay_resolve``
      - 42,870 / 43,035
      - 894.2, 636.2, 1,326.7 / 839.0, 636.2, 1,326.7
      - Mapped differently, logic equivalent (51,118 points proven). The
-       layout is that of 1.0
+       layout is still that of 1.0
 
 The shared slot decode is the same logic as the decode it replaced in each
 unit, and the names do not change logic, but synthesis maps a changed source
@@ -2327,9 +2334,7 @@ one, came out with 36 fewer cells until an address helper function and its
 extra net were removed again. Synthesized with the names of revision 1.1 and
 the slot decode of release 1.0, the range encoder and the trie result table
 gave the netlist statistics and slacks of release 1.0, so the names alone
-keep those netlists and the shared decode moves them. The units marked as
-mapped differently need a new layout before their 1.1 netlists are signed
-off.
+keep those netlists and the shared decode moves them.
 
 The logic that revision 1.1 changed outside the laid-out units was checked
 with eqy at full size, each unit's children being boxes: the top level
@@ -2339,21 +2344,22 @@ it the same cells on both releases with its children as boxes. Its eqy run
 was stopped after 4,015 of its 15,738 partitions, all proven.
 
 Recovery and removal were reported and met at both corners for every unit
-above that finished. No path failed after placement, so no RTL change was needed for
-layout. The tightest setup path of the current runs is the trie stage's access
-cycle into the macro address pins (+313.2 ps at WC after routing).
+above. No path failed after placement, so no RTL change was needed for
+layout. The tightest setup path of the current layouts is the trie stage's
+data cycle, from the macro read data to the stage's state register (+283.0 ps
+at WC after routing, ``make pnr-cay_trie_stage``).
 
 Detailed routing memory follows die area more than cells. The router's region
 query holds the M1 and V1 shapes of the row power rails and their vias, which
 grow with the die. The rule bank on a 100 um die (24 %) held 1.0 million V1
 shapes for 14,438 cells. On its 74 um die it held 0.56 million for 15,877
 cells in revision 1.1, peaked at 7.1 GB and finished. The 64-word trie stage on its 144 um
-die held 1.05 million V1 shapes and peaked at 10.3 GB, about what the
+die held 1.05 million V1 shapes and peaked at 10.4 GB, about what the
 256-word stage on its 230 x 206 um die had reached at 20 % of its first pass.
-The trie root on its 140 um die held 2.0 million V1 shapes for 42,226 cells
-and peaked at 15.3 GB. The resolve on its 200 x 192 um die held 1.9 million
-for 53,449 cells and 18 macros and peaked at 17.6 GB, so it needs the
-machine alone.
+The trie root on its 140 um die held 2.0 million V1 shapes for 42,233 cells
+and peaked at 15.9 GB. The resolve on its 200 x 192 um die held 1.9 million
+for 53,449 cells and 18 macros and peaked at 17.6 GB on release 1.0, so it
+needs the machine alone.
 
 The resolve holds two 2048 x 39 action macros and sixteen 128 x 64 register
 files of the counters. The automatic macro placer found no placement for them
