@@ -842,13 +842,13 @@ missing.
      - Met. The constraints hold no exception
    * - The synthesized netlist passes one top-level test
      - ``make gate-test``
-     - Met on the ``small`` build only, ``small_classify`` with 3,008
-       results and no mismatch
+     - Met on the ``small`` build of revision 1.1 only, ``small_classify``
+       with 3,008 results and no mismatch
    * - The netlist, started from X in Icarus, leaves reset with every control
        output known
      - ``make gate-reset``
-     - Met on the ``small`` build only, which has no counters, source trie
-       or ranges
+     - Met on the ``small`` build of revision 1.1 only, which has no
+       counters, source trie or ranges
    * - Every feature built, no known data corruption or hang
      - Known issues
      - Met. No item reports a missing feature, data corruption or a hang
@@ -2406,10 +2406,14 @@ their logic function, which the Liberty files give directly. The X behaviour
 of the vendor models is checked by ``make gate-reset``. ``GATE_TB_LIST`` names
 another testbench file list when needed.
 
-The figures below are from the RTL of release 1.0. Synthesis and the reset check ran
-with two cores on a shared machine at a load average of 8 to 20. The
-functional netlist and the test ran at ``nice`` 5 beside a layout run with six
-threads, so wall times exceed CPU times by far.
+The figures below are from revision 1.1. Every step ran at ``nice`` 10 beside
+a layout run with eight threads, so wall times exceed CPU times by far.
+``make gate-reset`` first failed on 1.1 because Icarus could not parse the
+struct pattern with member names that built the command error mask. The mask
+is now built by a package function, and the figures of ``make gate-reset``
+are from that tree. ``make gate-test`` ran on the tree before the change. The
+two small netlists are the same once the ``src`` attributes (source line
+numbers) are removed.
 
 .. list-table:: Gate-level netlist of the ``small`` build
    :header-rows: 1
@@ -2418,29 +2422,29 @@ threads, so wall times exceed CPU times by far.
      - Value
      - Measured by
    * - Cells
-     - 348,551, of which 35,395 flops, 23 clock gate latches, 60
-       ``fakeram7_64x256`` macros (four per trie stage) and 4
-       ``fakeram7_2048x39`` macros
+     - 344,820, of which 35,395 flops, 39 clock gate latches (16 of them
+       the field gates of the 16 rules), 60 ``fakeram7_64x256`` macros (four
+       per trie stage) and 4 ``fakeram7_2048x39`` macros
      - ``make gate-reset`` (synthesis report)
    * - Synthesis
-     - 13 minutes on a shared machine
+     - 334 s
      - ``make gate-reset``
    * - Functional netlist (Yosys)
-     - 86 s, 1.8 GB
+     - 52 s, 1.8 GB
      - ``make gate-test``
    * - Verilator
-     - 5,390 s, 1,058 s CPU, 5.7 GB
+     - 2,905 s, 1,357 s CPU, 5.7 GB
      - ``make gate-test``
    * - C++ compile, two jobs at ``-O0``
-     - 1,629 s, 862 s CPU, 3.1 GB
+     - 287 s, 408 s CPU, 4.1 GB
      - ``make gate-test``
    * - ``small_classify``
-     - passed at the seed of ``acl_small_classify`` in 165 s (62 s CPU):
+     - passed at the seed of ``acl_small_classify`` in 19 s (19 s CPU):
        3,008 results with 1,792 hits and no mismatch, 7 of them checked at
        exactly 44 cycles
      - ``make gate-test``
    * - Icarus build and run
-     - 187 s and 275 s, 3.6 GB
+     - 134 s and 373 s, 3.6 GB
      - ``make gate-reset``
    * - Reset from X
      - passed: every control output known in reset and after it, and

@@ -275,14 +275,15 @@ layout is still that of release 1.0:
 | `cay_resolve` | full size, 2,323 pins, 18 macros placed by `syn/macro_resolve.tcl`, 200 x 192 um die, 53,449 cells, 17,576 um2 at 47 % with the macros | passed at the second attempt, with hold repaired at a 50 ps margin: 49,729 nets routed, none unrouted, no overflow, 0 DRC after seven passes (11,137 after the first); setup +516.4 ps (WC), +592.0 ps (BC); hold +71.1 ps (WC), +33.6 ps (BC); recovery +1,054.3 ps and removal +91.5 ps (WC); clock tree synthesis to the end in 84 minutes with 6 threads (detailed routing 66 minutes), 17.6 GB, on the placement of the first attempt (49 minutes beside a CI run). The first attempt routed with 0 DRC but missed hold at BC by 5.4 ps from the counter flops to a register file's write data pins | `make pnr-cay_resolve PNR_CORES=6` |
 
 Gate level, on the netlist of the `small` build (one bank of 16 rules, 64 trie
-words per stage, 256 results, no source trie, ranges or counters). The method
-is in the gate-level section of `doc/verification.rst`:
+words per stage, 256 results, no source trie, ranges or counters), from
+revision 1.1. The method is in the gate-level section of
+`doc/verification.rst`:
 
 | Check | Result | Measured by |
 |-------|--------|-------------|
-| Synthesis, release 1.0 RTL | 348,551 cells, of which 35,395 flops, 23 clock gate latches, 60 `fakeram7_64x256` and 4 `fakeram7_2048x39` macros, 13 minutes on a shared machine | `make gate-reset` |
-| Reset from X in Icarus with the ASAP7 cell models, release 1.0 RTL | passed: every control output known in reset and in the 400 cycles after it, `key_ready_o` rising 2 cycles after reset | `make gate-reset` |
-| `small_classify` under Verilator, each cell replaced by its Liberty function, release 1.0 RTL | passed: 3,008 results with 1,792 hits and no mismatch, 7 of them checked at exactly 44 cycles, in 165 s after a build of 2 hours 6 minutes beside a layout run | `make gate-test` |
+| Synthesis | 344,820 cells, of which 35,395 flops, 39 clock gate latches, 60 `fakeram7_64x256` and 4 `fakeram7_2048x39` macros, 334 s at nice 10 beside a layout run | `make gate-reset` |
+| Reset from X in Icarus with the ASAP7 cell models | passed: every control output known in reset and in the 400 cycles after it, `key_ready_o` rising 2 cycles after reset | `make gate-reset` |
+| `small_classify` under Verilator, each cell replaced by its Liberty function | passed: 3,008 results with 1,792 hits and no mismatch, 7 of them checked at exactly 44 cycles, in 19 s after a build of 54 minutes at nice 10 beside layout runs | `make gate-test` |
 
 ## Revision 1.1
 
