@@ -288,13 +288,17 @@ revision 1.1. The method is in the gate-level section of
 ## Revision 1.1
 
 Revision 1.1 revises release 1.0 with the same ports, registers, slot timing
-and 44-cycle latency. It is not a release yet: a release passes `make pnr` on
-its own netlists, and four of the units that 1.1 maps differently from 1.0
-(`cay_key_frontend`, `cay_resolve`, `cay_trie_root` and `cay_trie_stage`)
-have not been laid out again (see the layout table above and
-`doc/known_issues.rst`). The VERSION register still
+and 44-cycle latency. The layout of every unit but the resolve matches its
+1.1 netlist, and 1.1 has passed `make synth`, `make gate-reset` and `make
+gate-test` (figures above). The resolve's 1.1 netlist is not laid out yet,
+so its layout is still that of release 1.0.
+
+It is called a revision and not a release because the VERSION register still
 reads 0x00010000, so that the register window keeps the netlist of its
-layout. The revision makes these changes:
+release 1.0 layout. A release 1.1 that sets VERSION to 0x00010001 changes
+that netlist by the constant, so it needs one more layout of
+`cay_reg_window` and the gate-level checks again. The revision makes these
+changes:
 
 - The value and care flops of each rule entry have a clock gate of their
   own, opened only by a write of the rule's fields, so the retire copy after
@@ -308,6 +312,9 @@ layout. The revision makes these changes:
 - The seven units that decode the update slot call one package function,
   `slot_decode`.
 - `HaltFollowsStatus_A` tests the same `CommandErrorMask` as the flush.
+- `CommandErrorMask` is built by the package function
+  `command_error_mask()`, because Icarus cannot parse a struct pattern with
+  member names, and `make gate-reset` failed on it.
 - The host model times its staging less the cost of one clock read, and
   counts the root prefix among the staged ones.
 
@@ -316,9 +323,11 @@ Each check of the revision, with the command that measured it:
 | Check | Figure | Measured by |
 |-------|--------|-------------|
 | Value and care flops clocked only on field writes | 135 clock edges in `match_unit`, each for a field write to its entry, none on a RULE_VALID write or a retire copy; a copy of the tree with the 1.0 gating failed all three match tests | `make test` (`match_unit`, `match_unit_min`, `match_unit_counter_carry`) |
-| Rule bank layout | passed, 15,346 nets routed, 0 DRC; setup +530.7 ps (WC) and +587.9 ps (BC), hold +39.1 ps (WC) and +39.7 ps (BC), recovery +1,631.0 ps and removal +36.3 ps (WC); 88.5 minutes, 7.1 GB (table above) | `make pnr-cay_tcam_bank PNR_CORES=8`, then `python3 syn/check_pnr.py build/pnr/cay_tcam_bank` |
-| Laid-out units with the same netlist as their layout | `cay_update_engine` and `cay_reg_window` against release 1.0, and the rule bank against the tree of its new layout: equal cells, flops, clock gates, area and worst slack per path group | `make synth-unit UNIT=<unit> NPROC=2` on both trees |
-| Laid-out units mapped differently | `cay_key_frontend`, `cay_port_range`, `cay_resolve`, `cay_trie_root`, `cay_trie_stage` and `cay_trie_result`: logic equivalent to 1.0, but synthesis maps the shared slot decode to a different netlist, so their 1.0 layouts no longer match. `cay_port_range` and `cay_trie_result` passed `make pnr` again on 1.1 (layout table above); the other four are not laid out on 1.1 | `make synth-unit UNIT=<unit> NPROC=2` on both trees, and a Yosys equivalence check run by hand (layout section of `doc/verification.rst`) |
+| Layouts on 1.1 | `cay_tcam_bank`, `cay_port_range`, `cay_trie_result`, `cay_trie_root`, `cay_trie_stage` and `cay_key_frontend` passed, every net routed, 0 DRC, tightest setup +283.0 ps (trie stage, WC) and tightest hold +19.4 ps (key front end, BC) (layout table above) | `make pnr-<unit> PNR_CORES=8 PNR_DIR=build/pnr`, then `python3 syn/check_pnr.py build/pnr/<unit>` |
+| Units with the same netlist as their 1.0 layout | `cay_update_engine` and `cay_reg_window`: equal cells, flops, clock gates, area and worst slack per path group. With the mask function, the register window's netlist text equals that of 1.0 once the `src` attributes (source line numbers) are removed | `make synth-unit UNIT=<unit> NPROC=2` on both trees |
+| Units mapped differently | `cay_key_frontend`, `cay_port_range`, `cay_resolve`, `cay_trie_root`, `cay_trie_stage` and `cay_trie_result`: logic equivalent to 1.0, but synthesis maps the shared slot decode to a different netlist. All but the resolve were laid out again on 1.1 (row above) | `make synth-unit UNIT=<unit> NPROC=2` on both trees, and a Yosys equivalence check run by hand (layout section of `doc/verification.rst`) |
+| Full-size synthesis | met before placement, worst slack +487.4 ps, 4,136 clock gates (table above) | `make synth NPROC=2` |
+| Gate level, `small` build | reset from X passed; `small_classify` passed with 3,008 results and no mismatch (table above) | `make gate-reset`, `make gate-test` |
 | Top level and rule array | equivalent to 1.0 at full size, children as boxes | eqy, run by hand (no make target) |
 | Tests | all 102 classifier tests passed, beside the route lookup's 37 | `make test` in `.ci/run` on a clean clone |
 | Lint and elaboration | passed, 4,136 latches, all in `cay_clock_gate` | `make -j2 lint`, `make -j2 elab` |
@@ -327,18 +336,21 @@ Each check of the revision, with the command that measured it:
 | Mutants | M06, M09, M10 and M25 left the table because the slot decode removed their lines, and M32 to M35 were drawn in their place from the control lines of the same units. M33, M34 and M35 were killed and M32 (`- 2'b1` for `- 1'b1`, the same value) was proved equivalent by eqy. The other 26 rows follow their moved lines and were not run again | `make mutants MUTANT_ARGS="--ids M32 M33 M34 M35"` |
 
 The revision passed `.ci/run` on a clean clone (lint, test, elab, coverage,
-formal and mutants, figures in Measured results above). It was not run
-through `make synth`, `make gate-reset` or `make gate-test`, whose figures
-above are those of release 1.0.
+formal and mutants, figures in Measured results above). `make synth`, `make
+gate-test` and the layouts of the trie root, trie stage and key front end
+ran on the tree just before the mask function. Only the register window
+uses the mask, and the function leaves its netlist and that of the `small`
+build unchanged, `src` attributes aside. `make gate-reset` ran on the tree
+with the function.
 
-The release carries deviations and misses, each with its reason in
+The revision carries deviations and misses, each with its reason in
 `doc/known_issues.rst`. Among them: the trie root is held in flops rather
-than SRAM, the layouts of the units that 1.1 maps differently are those of
-1.0, the builds that leave out one option alone are linted and elaborated
-but not simulated, the smallest build runs 43 of the 46 default top-level
-tests, the gate-level checks run on the `small` build of release 1.0 only,
-the logic around the array's banks and the tries' stages and the top level
-are in no layout run, and CI on two cores misses its half-hour aim.
+than SRAM, the resolve's layout is that of 1.0, the builds that leave out
+one option alone are linted and elaborated but not simulated, the smallest
+build runs 43 of the 46 default top-level tests, the gate-level checks run
+on the `small` build only, the logic around the array's banks and the tries'
+stages and the top level are in no layout run, and CI on two cores misses
+its half-hour aim.
 
 Open points, failed targets and checks that were not run are listed in
 `doc/known_issues.rst`.
