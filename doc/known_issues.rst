@@ -15,32 +15,33 @@ Targets and checks
    * - Item
      - Status and reason
    * - Full-size timing at 450 MHz (``make synth``)
-     - Met before placement only. The worst slack of ``make synth`` is
-       +482 ps (register to register, in a bank) and +611 ps (input to
-       register) at 2,222 ps with an ideal clock and no wire load, and no
-       path runs from a block input to a block output. The layout of the
+     - Met before placement only. The worst slack of ``make synth`` on
+       revision 1.1 is +487.4 ps (register to register, in a bank) and
+       +611.1 ps (input to register) at 2,222 ps with an ideal clock and no
+       wire load, and no path runs from a block input to a block output. The layout of the
        whole block has not been timed (see Layout below).
    * - Timing margin of the trie stages
-     - The last ``make synth`` (slow corner, before placement, on the current
-       RTL with the slot registers in the units and the registered AXI
-       channels) shows the trie data cycle at 1,195 ps from the macro read
-       data (+993 ps slack) and the access cycle at 1,369 ps (+803 ps), of
-       which 532 ps is one gate driving the address pins of 16 macros. After
+     - ``make synth`` on revision 1.1 (slow corner, before placement) shows
+       the trie data cycle at 1,198 ps from the macro read data (+1,015.0 ps
+       slack) and the access cycle at 1,258 ps (+914.1 ps), of which 531 ps
+       is one gate driving the address pins of 16 macros. The routed 64-word
+       stage has its tightest setup path in the data cycle, at +283.0 ps (WC,
+       ``make pnr-cay_trie_stage``). After
        clock tree synthesis of the 256-word stage in ``make pnr``, the access
        path met with +22.1 ps in the earlier floorplan and +249.0 ps with the
        macros in facing columns. The margin must be checked again on a routed
        full-size stage.
    * - Layout (``make pnr``)
-     - Passed by all nine units, the rule bank (8 of 128
-       entries), the trie stage (64 words) and the trie result table (2,048
-       of 16,384 entries) at reduced sizes. The rule bank, the range encoder
-       and the trie result table were laid out again on revision 1.1. The
-       other six units were laid out on release 1.0 (see Layouts of release
-       1.0 below). The trie result table, the trie
-       root and the resolve passed at their second attempts, the result
-       table and the resolve with hold repaired at a 50 ps margin. The whole
-       block is not laid out (see Logic in no layout run). Figures are in
-       the verification guide, section Layout.
+     - Passed by all nine units, the rule bank (8 of 128 entries), the trie
+       stage (64 words) and the trie result table (2,048 of 16,384 entries)
+       at reduced sizes. Six units were laid out on revision 1.1. The update
+       engine and the register window keep their release 1.0 layouts,
+       because 1.1 synthesizes them to the same netlists, and the resolve's
+       layout is that of release 1.0 (see Layout of the resolve on revision
+       1.1 below). The trie result table and the resolve need hold repaired
+       at a 50 ps margin (``HOLD_SLACK_MARGIN`` in ``syn/units.mk``). The
+       whole block is not laid out (see Logic in no layout run). Figures are
+       in the verification guide, section Layout.
    * - Trie stage at 256 words
      - Missed after three attempts on the RTL before the port change
        (``make pnr-cay_trie_stage`` with ``Words 256``). The last, on a 230 x
@@ -52,8 +53,8 @@ Targets and checks
      - Detailed routing memory follows die area. The row power vias of the
        whole die sit in the router's region query, so the pin-sized dies of
        the earlier runs (8 % to 28 % utilization) needed several GB more than
-       their cells. The 64-word trie stage still peaks at 10.3 GB on its
-       144 um die (``make pnr-cay_trie_stage``) and the trie root at 15.3 GB
+       their cells. The 64-word trie stage still peaks at 10.4 GB on its
+       144 um die (``make pnr-cay_trie_stage``) and the trie root at 15.9 GB
        on its 140 um die (``make pnr-cay_trie_root``), both set by their
        2,500 to 2,600 pins, and the resolve at 17.6 GB on its 200 x 192 um
        die (``make pnr-cay_resolve``), so no second job of any size can
@@ -61,9 +62,7 @@ Targets and checks
    * - Gate-level checks (``make gate-test``, ``make gate-reset``)
      - Passed on the ``small`` build only (one bank of 16 rules, 64 trie
        words per stage, 256 results, no source trie, ranges or counters).
-       ``make gate-reset`` and ``make gate-test`` passed on the RTL of
-       release 1.0. Revision 1.1 changes the clock gating of the rule entry,
-       and neither check was run on it.
+       ``make gate-reset`` and ``make gate-test`` passed on revision 1.1.
        No netlist with the source trie, the ranges, the counters or the full
        sizes has been simulated. ``make gate-test`` runs one test,
        ``small_classify``, on a netlist in which every cell is replaced by
@@ -99,8 +98,8 @@ Targets and checks
    * - Slot load path across the units
      - The engine's load enable and next operation reach the slot registers
        of eight table groups combinationally. The path starts at the
-       register window's channel buffer flops (+573 ps in ``make synth``)
-       and at the engine's own flops (+841 ps), no longer at an AXI input.
+       register window's channel buffer flops (+582.0 ps in ``make synth``)
+       and at the engine's own flops (+816.4 ps), no longer at an AXI input.
        ``make synth`` times it without wires. A layout of the whole block
        has not been made, so its length on the die is not known.
    * - Init done registered twice
@@ -167,32 +166,26 @@ Targets and checks
        indices that count several set bits and the other leaf records are
        not rewritten under keys at the top level, and no top-level test runs
        on the macro build.
-   * - Layouts of release 1.0
-     - ``cay_key_frontend``, ``cay_resolve``, ``cay_trie_root`` and
-       ``cay_trie_stage`` are laid out on their release 1.0 netlists only.
-       Their 1.1 RTL is logically equivalent to 1.0 by a Yosys equivalence
-       check, but ``make synth-unit`` maps the shared slot decode to 79 to
-       187 cells more or fewer and moves their worst slacks by up to 91 ps
-       (verification guide, section Layout). Each needs a new layout before
-       its 1.1 netlist is signed off, which is why 1.1 is a revision and not
-       a release. ``cay_port_range`` and ``cay_trie_result``, which 1.1 also
-       maps differently, passed ``make pnr`` again on 1.1. The 1.1 run of
-       ``cay_key_frontend`` was stopped by the kernel's out-of-memory killer
-       at 30 % of the first detailed routing pass (7.5 GB), beside test
-       builds and mutants, so it is no result of the layout.
-       ``cay_update_engine`` and ``cay_reg_window`` synthesize to the same
-       netlist statistics and slacks as their layouts.
+   * - Layout of the resolve on revision 1.1
+     - Not finished. ``cay_resolve`` is laid out on its release 1.0 netlist
+       only. Its 1.1 RTL is logically equivalent to 1.0 by a Yosys
+       equivalence check, but ``make synth-unit`` maps the shared slot
+       decode to 165 more cells and moves its worst register-to-register
+       slack from +894.2 ps to +839.0 ps (verification guide, section
+       Layout), so its 1.1 netlist is not signed off until that layout
+       passes.
+   * - Release 1.1 and the VERSION register
+     - Revision 1.1 keeps VERSION at 0x00010000, so that the register
+       window keeps the netlist of its release 1.0 layout. A release 1.1
+       that sets VERSION to 0x00010001 changes the register window's
+       netlist by that constant, so it needs one more layout of
+       ``cay_reg_window`` (``make pnr-cay_reg_window``) and ``make
+       gate-reset`` and ``make gate-test`` again.
    * - Assertion labels of the wrappers and the FIFO
      - The assertions and cover points of the SRAM, clock gate, delay line
        and FIFO wrappers lack the ``_A`` and ``_C`` suffixes that the other
        modules use. The coverage report and the test plan name the cover
        points of the FIFO as they are, so they were left unchanged.
-   * - Full-size synthesis of revision 1.1
-     - Not run. Revision 1.1 adds a clock gate for the value and care flops
-       of each rule entry (2,048 more at full size). ``make synth`` was last
-       run on release 1.0, so its cell, clock gate and slack figures are
-       those of 1.0. The rule bank, whose entry select drives the new
-       gates, was laid out again (verification guide, section Layout).
    * - Clock gate cell
      - The clock gate wrapper holds a behavioural latch and AND, which
        synthesis maps to separate latch and AND cells, not to an integrated
