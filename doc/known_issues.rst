@@ -18,18 +18,17 @@ Targets and checks
      - Met before placement only. The worst slack of ``make synth`` on
        revision 1.1 is +487.4 ps (register to register, in a bank) and
        +611.1 ps (input to register) at 2,222 ps with an ideal clock and no
-       wire load, and no path runs from a block input to a block output. The layout of the
-       whole block has not been timed (see Layout below).
+       wire load, and no path runs from a block input to a block output.
+       The layout of the whole block has not been timed (see Layout below).
    * - Timing margin of the trie stages
      - ``make synth`` on revision 1.1 (slow corner, before placement) shows
        the trie data cycle at 1,198 ps from the macro read data (+1,015.0 ps
        slack) and the access cycle at 1,258 ps (+914.1 ps), of which 531 ps
        is one gate driving the address pins of 16 macros. The routed 64-word
        stage has its tightest setup path in the data cycle, at +283.0 ps (WC,
-       ``make pnr-cay_trie_stage``). After
-       clock tree synthesis of the 256-word stage in ``make pnr``, the access
-       path met with +22.1 ps in the earlier floorplan and +249.0 ps with the
-       macros in facing columns. The margin must be checked again on a routed
+       ``make pnr-cay_trie_stage``). After clock tree synthesis of the
+       256-word stage in ``make pnr``, the access path met with +22.1 ps in
+       the earlier floorplan and +249.0 ps with the macros in facing columns. The margin must be checked again on a routed
        full-size stage.
    * - Layout (``make pnr``)
      - Passed by all nine units, the rule bank (8 of 128 entries), the trie
