@@ -28,8 +28,9 @@ Targets and checks
        stage has its tightest setup path in the data cycle, at +283.0 ps (WC,
        ``make pnr-cay_trie_stage``). After clock tree synthesis of the
        256-word stage in ``make pnr``, the access path met with +22.1 ps in
-       the earlier floorplan and +249.0 ps with the macros in facing columns. The margin must be checked again on a routed
-       full-size stage.
+       the earlier floorplan and +249.0 ps with the macros in facing
+       columns. The margin must be checked again on a routed full-size
+       stage.
    * - Layout (``make pnr``)
      - Passed by all nine units, the rule bank (8 of 128 entries), the trie
        stage (64 words) and the trie result table (2,048 of 16,384 entries)
