@@ -1879,8 +1879,8 @@ to the clock gate of the source trie's far slot register, at +192 ps, and
 now starts at the window's flops. The worst top-level register path runs from
 the valid flop of the window's write address buffer, through the engine's pop
 and load enable, to the same gate, at +582.0 ps. From the engine's own flops
-the slot register gates of every unit are reached with at least +816.4 ps. Wires are not
-counted before placement (design review R23 and R25).
+the slot register gates of every unit are reached with at least +816.4 ps.
+Wires are not counted before placement (design review R23 and R25).
 
 The key and result ports each belong to one unit, the key ports to the key
 front end and ``result_ready_i`` to the resolve's result queue. Three paths
