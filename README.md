@@ -253,14 +253,13 @@ more edge (layout section of `doc/verification.rst`). The logic that the rule
 array and the label tries hold around their child units (slot register
 copies, key assembly, rule valid read select, read-back merge) and the top
 level are in no layout run and are timed only by `make synth`. All nine
-units passed. Six were laid out on revision 1.1 with `make pnr-<unit>
+units passed. Seven were laid out on revision 1.1 with `make pnr-<unit>
 PNR_CORES=8 PNR_DIR=build/pnr`, one layout at a time with 8 threads, and
 `python3 syn/check_pnr.py build/pnr/<unit>` printed PASS for each.
-Synthesis, gate-level builds and test builds ran beside the last three
-(trie root, trie stage and key front end) at nice 10. The update engine and
-the register window keep their release 1.0 layouts, because revision 1.1
-synthesizes them to the same netlists (Revision 1.1 below). The resolve's
-layout is still that of release 1.0:
+Synthesis, gate-level builds and test builds ran beside the last four (trie
+root, trie stage, key front end and resolve) at nice 10. The update engine
+and the register window keep their release 1.0 layouts, because revision 1.1
+synthesizes them to the same netlists (Revision 1.1 below):
 
 | Unit | Size | Result | Measured by |
 |------|------|--------|-------------|
@@ -272,7 +271,7 @@ layout is still that of release 1.0:
 | `cay_update_engine` | full size, 1,125 pins, 68 um die (set by the pins), 8,481 cells, 956 um2 at 22 % | passed on release 1.0, whose netlist 1.1 keeps: 7,745 nets routed, none unrouted, no overflow, 0 DRC; setup +853.5 ps (WC), +1,125.2 ps (BC); hold +50.1 ps (WC), +46.9 ps (BC); recovery +1,241.9 ps and removal +39.4 ps (WC); 25 minutes, 5.0 GB | `make pnr-cay_update_engine PNR_CORES=8` |
 | `cay_trie_root` | full size, 2,504 pins, 140 um square die (set by the pins), 42,233 cells, 4,701 um2 at 25 % | passed on revision 1.1: 40,911 nets routed, none unrouted, no overflow, 0 DRC after seven passes (10,185 after the first); setup +398.1 ps (WC), +910.9 ps (BC); hold +29.2 ps (WC), +21.4 ps (BC); recovery +1,143.9 ps and removal +32.4 ps (WC); 57.1 minutes (detailed routing 41 minutes), 15.9 GB | `make pnr-cay_trie_root PNR_CORES=8 PNR_DIR=build/pnr` |
 | `cay_trie_result` | 2,048 of 16,384 entries, 236 pins, 2 macros, 92 x 192 um die, 5,123 cells, 6,999 um2 at 41 % | passed on revision 1.1, with hold repaired at the 50 ps margin of `syn/units.mk`: 1,268 nets routed, none unrouted, no overflow, 0 DRC after five passes (77 after the first); setup +897.7 ps (WC), +1,341.1 ps (BC); hold +35.1 ps (WC), +23.7 ps (BC); recovery +1,619.7 ps and removal +74.7 ps (WC); 5.5 minutes beside tests and mutants, 4.1 GB. Without the margin, the first layout of release 1.0 missed hold by 28.9 ps (WC) from the slot data inputs to the macro write data pins | `make pnr-cay_trie_result PNR_CORES=8 PNR_DIR=build/pnr` |
-| `cay_resolve` | full size, 2,323 pins, 18 macros placed by `syn/macro_resolve.tcl`, 200 x 192 um die, 53,449 cells, 17,576 um2 at 47 % with the macros | passed at the second attempt, with hold repaired at a 50 ps margin: 49,729 nets routed, none unrouted, no overflow, 0 DRC after seven passes (11,137 after the first); setup +516.4 ps (WC), +592.0 ps (BC); hold +71.1 ps (WC), +33.6 ps (BC); recovery +1,054.3 ps and removal +91.5 ps (WC); clock tree synthesis to the end in 84 minutes with 6 threads (detailed routing 66 minutes), 17.6 GB, on the placement of the first attempt (49 minutes beside a CI run). The first attempt routed with 0 DRC but missed hold at BC by 5.4 ps from the counter flops to a register file's write data pins | `make pnr-cay_resolve PNR_CORES=6` |
+| `cay_resolve` | full size, 2,323 pins, 18 macros placed by `syn/macro_resolve.tcl`, 200 x 192 um die, 53,615 cells, 17,594 um2 at 47 % with the macros | passed on revision 1.1, with hold repaired at the 50 ps margin of `syn/units.mk`: 49,908 nets routed, none unrouted, no overflow, 0 DRC after seven passes (12,469 after the first); setup +470.9 ps (WC), +624.7 ps (BC); hold +63.3 ps (WC), +22.9 ps (BC); recovery +1,313.1 ps and removal +149.2 ps (WC); 47.4 minutes (detailed routing 24 minutes), 18.6 GB. Without the margin, the first layout of release 1.0 routed with 0 DRC but missed hold at BC by 5.4 ps from the counter flops to a register file's write data pins | `make pnr-cay_resolve PNR_CORES=8 PNR_DIR=build/pnr` |
 
 Gate level, on the netlist of the `small` build (one bank of 16 rules, 64 trie
 words per stage, 256 results, no source trie, ranges or counters), from
@@ -288,10 +287,9 @@ revision 1.1. The method is in the gate-level section of
 ## Revision 1.1
 
 Revision 1.1 revises release 1.0 with the same ports, registers, slot timing
-and 44-cycle latency. The layout of every unit but the resolve matches its
-1.1 netlist, and 1.1 has passed `make synth`, `make gate-reset` and `make
-gate-test` (figures above). The resolve's 1.1 netlist is not laid out yet,
-so its layout is still that of release 1.0.
+and 44-cycle latency. Every unit's layout matches its 1.1 netlist, and 1.1
+has passed `make synth`, `make gate-reset` and `make gate-test` (figures
+above).
 
 It is called a revision and not a release because the VERSION register still
 reads 0x00010000, so that the register window keeps the netlist of its
@@ -323,9 +321,9 @@ Each check of the revision, with the command that measured it:
 | Check | Figure | Measured by |
 |-------|--------|-------------|
 | Value and care flops clocked only on field writes | 135 clock edges in `match_unit`, each for a field write to its entry, none on a RULE_VALID write or a retire copy; a copy of the tree with the 1.0 gating failed all three match tests | `make test` (`match_unit`, `match_unit_min`, `match_unit_counter_carry`) |
-| Layouts on 1.1 | `cay_tcam_bank`, `cay_port_range`, `cay_trie_result`, `cay_trie_root`, `cay_trie_stage` and `cay_key_frontend` passed, every net routed, 0 DRC, tightest setup +283.0 ps (trie stage, WC) and tightest hold +19.4 ps (key front end, BC) (layout table above) | `make pnr-<unit> PNR_CORES=8 PNR_DIR=build/pnr`, then `python3 syn/check_pnr.py build/pnr/<unit>` |
+| Layouts on 1.1 | `cay_tcam_bank`, `cay_port_range`, `cay_trie_result`, `cay_trie_root`, `cay_trie_stage`, `cay_key_frontend` and `cay_resolve` passed, every net routed, 0 DRC, tightest setup +283.0 ps (trie stage, WC) and tightest hold +19.4 ps (key front end, BC) (layout table above) | `make pnr-<unit> PNR_CORES=8 PNR_DIR=build/pnr`, then `python3 syn/check_pnr.py build/pnr/<unit>` |
 | Units with the same netlist as their 1.0 layout | `cay_update_engine` and `cay_reg_window`: equal cells, flops, clock gates, area and worst slack per path group. With the mask function, the register window's netlist text equals that of 1.0 once the `src` attributes (source line numbers) are removed | `make synth-unit UNIT=<unit> NPROC=2` on both trees |
-| Units mapped differently | `cay_key_frontend`, `cay_port_range`, `cay_resolve`, `cay_trie_root`, `cay_trie_stage` and `cay_trie_result`: logic equivalent to 1.0, but synthesis maps the shared slot decode to a different netlist. All but the resolve were laid out again on 1.1 (row above) | `make synth-unit UNIT=<unit> NPROC=2` on both trees, and a Yosys equivalence check run by hand (layout section of `doc/verification.rst`) |
+| Units mapped differently | `cay_key_frontend`, `cay_port_range`, `cay_resolve`, `cay_trie_root`, `cay_trie_stage` and `cay_trie_result`: logic equivalent to 1.0, but synthesis maps the shared slot decode to a different netlist, so each was laid out again on 1.1 (row above) | `make synth-unit UNIT=<unit> NPROC=2` on both trees, and a Yosys equivalence check run by hand (layout section of `doc/verification.rst`) |
 | Full-size synthesis | met before placement, worst slack +487.4 ps, 4,136 clock gates (table above) | `make synth NPROC=2` |
 | Gate level, `small` build | reset from X passed; `small_classify` passed with 3,008 results and no mismatch (table above) | `make gate-reset`, `make gate-test` |
 | Top level and rule array | equivalent to 1.0 at full size, children as boxes | eqy, run by hand (no make target) |
@@ -337,20 +335,19 @@ Each check of the revision, with the command that measured it:
 
 The revision passed `.ci/run` on a clean clone (lint, test, elab, coverage,
 formal and mutants, figures in Measured results above). `make synth`, `make
-gate-test` and the layouts of the trie root, trie stage and key front end
-ran on the tree just before the mask function. Only the register window
+gate-test` and the layouts of the trie root, trie stage, key front end and
+resolve ran on the tree just before the mask function. Only the register window
 uses the mask, and the function leaves its netlist and that of the `small`
 build unchanged, `src` attributes aside. `make gate-reset` ran on the tree
 with the function.
 
 The revision carries deviations and misses, each with its reason in
 `doc/known_issues.rst`. Among them: the trie root is held in flops rather
-than SRAM, the resolve's layout is that of 1.0, the builds that leave out
-one option alone are linted and elaborated but not simulated, the smallest
-build runs 43 of the 46 default top-level tests, the gate-level checks run
-on the `small` build only, the logic around the array's banks and the tries'
-stages and the top level are in no layout run, and CI on two cores misses
-its half-hour aim.
+than SRAM, the builds that leave out one option alone are linted and
+elaborated but not simulated, the smallest build runs 43 of the 46 default
+top-level tests, the gate-level checks run on the `small` build only, the
+logic around the array's banks and the tries' stages and the top level are
+in no layout run, and CI on two cores misses its half-hour aim.
 
 Open points, failed targets and checks that were not run are listed in
 `doc/known_issues.rst`.
