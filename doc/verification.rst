@@ -823,11 +823,9 @@ missing.
    * - Layout of every unit, all nets routed, no router DRC violation, no
        negative setup or hold slack at WC and BC
      - ``make pnr``, see *Layout*
-     - Met for eight of the nine units on their revision 1.1 netlists,
-       with the tightest setup at +283.0 ps (``cay_trie_stage``, WC) and the
-       tightest hold at +19.4 ps (``cay_key_frontend``, BC). The resolve
-       passed on release 1.0, and its 1.1 netlist is not laid out (Known
-       issues, Layout of the resolve on revision 1.1). The logic around the
+     - Met. All nine units pass with the netlists of revision 1.1, with the
+       tightest setup at +283.0 ps (``cay_trie_stage``, WC) and the tightest
+       hold at +19.4 ps (``cay_key_frontend``, BC). The logic around the
        array's banks and the tries' stages and the top level are in no
        layout run (Known issues, Logic in no layout run)
    * - Separate minimum and maximum delays on every port
@@ -2136,17 +2134,16 @@ reports before being run again.
 The table gives the layout of each unit's revision 1.1 netlist. Slacks are
 in ps (setup and hold at WC / BC) from the routed design. Cells are counted
 after detailed placement. Run times are wall times on a shared machine.
-Six units were laid out on revision 1.1 with ``make pnr-<unit> PNR_CORES=8
-PNR_DIR=build/pnr``, one layout at a time with 8 threads, and ``python3
-syn/check_pnr.py build/pnr/<unit>`` printed PASS for each. The range encoder
-and the trie result table ran beside tests and mutants, and the rule bank
-beside tests and synthesis. The trie root, the trie stage and the key front
-end ran while synthesis, gate-level builds and test builds ran beside them
-at ``nice`` 10. The update engine and the register window keep their release
-1.0 layouts, because revision 1.1 synthesizes them to the same netlists (see
-below). Their build folders passed ``syn/check_pnr.py`` again after the
-runs. The resolve's layout is still that of release 1.0, whose routing had
-the machine but for small unit test builds in scheduler groups at nice 19.
+Seven units were laid out on revision 1.1 with ``make pnr-<unit>
+PNR_CORES=8 PNR_DIR=build/pnr``, one layout at a time with 8 threads, and
+``python3 syn/check_pnr.py build/pnr/<unit>`` printed PASS for each. The
+range encoder and the trie result table ran beside tests and mutants, and
+the rule bank beside tests and synthesis. The trie root, the trie stage, the
+key front end and the resolve ran while synthesis, gate-level builds and
+test builds ran beside them at ``nice`` 10. The update engine and the
+register window keep their release 1.0 layouts, because revision 1.1
+synthesizes them to the same netlists (see below). Their build folders
+passed ``syn/check_pnr.py`` again after the runs.
 
 Linux gives each login session its own scheduler group (autogroup) and shares
 the cores between groups before ``nice`` counts. A layout started from one
@@ -2244,20 +2241,16 @@ cores. On release 1.0, the first detailed routing pass of the trie root took
      - 88.5 min with 8 threads (detailed routing 65 min), 7.1 GB
    * - ``cay_resolve``
      - full, 200 x 192 um (47 % with the macros)
-     - 53,449 and 18 macros
-     - 516.4 / 592.0
-     - 71.1 / 33.6
+     - 53,615 and 18 macros
+     - 470.9 / 624.7
+     - 63.3 / 22.9
      - 0
-     - 0 violations after seven passes (11,137, 1,443, 686, 10, 1, 1, 0),
-       49,729 nets routed, passed at the second attempt with
-       ``HOLD_SLACK_MARGIN`` 50 ps. The first attempt routed with 0
-       violations after seven passes but missed hold at BC by 5.4 ps from
-       the counter flops to a register file's write data pins. The second
-       attempt ran from clock tree synthesis on the first attempt's
-       placement, which the margin does not change
-     - 84 min from clock tree synthesis with 6 threads (detailed routing
-       66 min), 17.6 GB, after 49 min of synthesis and placement beside a CI
-       run
+     - 0 violations after seven passes (12,469, 1,630, 960, 24, 3, 3, 0),
+       49,908 nets routed, passed on revision 1.1 with
+       ``HOLD_SLACK_MARGIN`` 50 ps. Without the margin, the first layout of
+       release 1.0 routed with 0 violations but missed hold at BC by 5.4 ps
+       from the counter flops to a register file's write data pins
+     - 47.4 min with 8 threads (detailed routing 24 min), 18.6 GB
 
 Revision 1.1 changed the rule entry's clock gating, so the rule bank was laid
 out again. The RTL of the other eight units changed by names, by the shared
@@ -2324,8 +2317,8 @@ revision 1.1, and its new layout is the one in the table above.
    * - ``cay_resolve``
      - 42,870 / 43,035
      - 894.2, 636.2, 1,326.7 / 839.0, 636.2, 1,326.7
-     - Mapped differently, logic equivalent (51,118 points proven). The
-       layout is still that of 1.0
+     - Mapped differently, logic equivalent (51,118 points proven). Laid out
+       on 1.1
 
 The shared slot decode is the same logic as the decode it replaced in each
 unit, and the names do not change logic, but synthesis maps a changed source
@@ -2358,8 +2351,8 @@ die held 1.05 million V1 shapes and peaked at 10.4 GB, about what the
 256-word stage on its 230 x 206 um die had reached at 20 % of its first pass.
 The trie root on its 140 um die held 2.0 million V1 shapes for 42,233 cells
 and peaked at 15.9 GB. The resolve on its 200 x 192 um die held 1.9 million
-for 53,449 cells and 18 macros and peaked at 17.6 GB on release 1.0, so it
-needs the machine alone.
+for 53,615 cells and 18 macros and peaked at 18.6 GB, so it needs the
+machine alone.
 
 The resolve holds two 2048 x 39 action macros and sixteen 128 x 64 register
 files of the counters. The automatic macro placer found no placement for them
