@@ -34,14 +34,13 @@ Targets and checks
    * - Layout (``make pnr``)
      - Passed by all nine units, the rule bank (8 of 128 entries), the trie
        stage (64 words) and the trie result table (2,048 of 16,384 entries)
-       at reduced sizes. Six units were laid out on revision 1.1. The update
-       engine and the register window keep their release 1.0 layouts,
-       because 1.1 synthesizes them to the same netlists, and the resolve's
-       layout is that of release 1.0 (see Layout of the resolve on revision
-       1.1 below). The trie result table and the resolve need hold repaired
-       at a 50 ps margin (``HOLD_SLACK_MARGIN`` in ``syn/units.mk``). The
-       whole block is not laid out (see Logic in no layout run). Figures are
-       in the verification guide, section Layout.
+       at reduced sizes. Seven units were laid out on revision 1.1. The
+       update engine and the register window keep their release 1.0
+       layouts, because 1.1 synthesizes them to the same netlists. The trie
+       result table and the resolve need hold repaired at a 50 ps margin
+       (``HOLD_SLACK_MARGIN`` in ``syn/units.mk``). The whole block is not
+       laid out (see Logic in no layout run). Figures are in the
+       verification guide, section Layout.
    * - Trie stage at 256 words
      - Missed after three attempts on the RTL before the port change
        (``make pnr-cay_trie_stage`` with ``Words 256``). The last, on a 230 x
@@ -56,7 +55,7 @@ Targets and checks
        their cells. The 64-word trie stage still peaks at 10.4 GB on its
        144 um die (``make pnr-cay_trie_stage``) and the trie root at 15.9 GB
        on its 140 um die (``make pnr-cay_trie_root``), both set by their
-       2,500 to 2,600 pins, and the resolve at 17.6 GB on its 200 x 192 um
+       2,500 to 2,600 pins, and the resolve at 18.6 GB on its 200 x 192 um
        die (``make pnr-cay_resolve``), so no second job of any size can
        share the machine with their detailed routing.
    * - Gate-level checks (``make gate-test``, ``make gate-reset``)
@@ -166,19 +165,13 @@ Targets and checks
        indices that count several set bits and the other leaf records are
        not rewritten under keys at the top level, and no top-level test runs
        on the macro build.
-   * - Layout of the resolve on revision 1.1
-     - Not finished. ``cay_resolve`` is laid out on its release 1.0 netlist
-       only. Its 1.1 RTL is logically equivalent to 1.0 by a Yosys
-       equivalence check, but ``make synth-unit`` maps the shared slot
-       decode to 165 more cells and moves its worst register-to-register
-       slack from +894.2 ps to +839.0 ps (verification guide, section
-       Layout), so its 1.1 netlist is not signed off until that layout
-       passes.
    * - Release 1.1 and the VERSION register
      - Revision 1.1 keeps VERSION at 0x00010000, so that the register
-       window keeps the netlist of its release 1.0 layout. A release 1.1
-       that sets VERSION to 0x00010001 changes the register window's
-       netlist by that constant, so it needs one more layout of
+       window keeps the netlist of its release 1.0 layout. ``make
+       synth-unit UNIT=cay_reg_window NPROC=2`` gives netlist text equal to
+       that of release 1.0 once the ``src`` attributes are removed. A
+       release 1.1 that sets VERSION to 0x00010001 changes the register
+       window's netlist by that constant, so it needs one more layout of
        ``cay_reg_window`` (``make pnr-cay_reg_window``) and ``make
        gate-reset`` and ``make gate-test`` again.
    * - Assertion labels of the wrappers and the FIFO
