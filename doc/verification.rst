@@ -641,8 +641,8 @@ missing.
      - Met (a copy with the operand load forced failed)
    * - Bank stages of at most 1.1 ns of logic
      - ``make synth``, *Timing*, named paths and bank stages
-     - Met before placement for the logic. The compare stage holds 618 ps
-       of logic and 998 ps on the unplaced epoch net (1,616 ps in all). No
+     - Met before placement for the logic. The compare stage holds 619 ps
+       of logic and 1,033 ps on the unplaced epoch net (1,652 ps in all). No
        bank of 128 entries has been laid out
    * - In-bank and cross-bank priority encoders, 2,048 x 64-bit action SRAM
      - ``make test``, ``match_unit`` and the scoreboard of every top-level
@@ -823,30 +823,30 @@ missing.
    * - Layout of every unit, all nets routed, no router DRC violation, no
        negative setup or hold slack at WC and BC
      - ``make pnr``, see *Layout*
-     - Met. All nine units pass, with the tightest setup at +313.2 ps
-       (``cay_trie_stage``, WC) and the tightest hold at +18.3 ps
-       (``cay_key_frontend``, BC). The logic around the array's banks and
-       the tries' stages and the top level are in no layout run (Known
-       issues, Logic in no layout run)
+     - Met. All nine units pass with the netlists of revision 1.1, with the
+       tightest setup at +283.0 ps (``cay_trie_stage``, WC) and the tightest
+       hold at +19.4 ps (``cay_key_frontend``, BC). The logic around the
+       array's banks and the tries' stages and the top level are in no
+       layout run (Known issues, Logic in no layout run)
    * - Separate minimum and maximum delays on every port
      - ``make pnr``, see *Layout*, pass criteria
      - Met in all nine units
    * - Full-size design synthesized and timed at 450 MHz
      - ``make synth``
-     - Met before placement, +482 ps register to register, +611 ps input to
-       register, +1,317 ps register to output
+     - Met before placement on revision 1.1, +487.4 ps register to
+       register, +611.1 ps input to register, +1,314.3 ps register to output
    * - Every timing exception with a reason
      - ``syn/cay_acl.sdc``
      - Met. The constraints hold no exception
    * - The synthesized netlist passes one top-level test
      - ``make gate-test``
-     - Met on the ``small`` build only, ``small_classify`` with 3,008
-       results and no mismatch
+     - Met on the ``small`` build of revision 1.1 only, ``small_classify``
+       with 3,008 results and no mismatch
    * - The netlist, started from X in Icarus, leaves reset with every control
        output known
      - ``make gate-reset``
-     - Met on the ``small`` build only, which has no counters, source trie
-       or ranges
+     - Met on the ``small`` build of revision 1.1 only, which has no
+       counters, source trie or ranges
    * - Every feature built, no known data corruption or hang
      - Known issues
      - Met. No item reports a missing feature, data corruption or a hang
@@ -1763,48 +1763,52 @@ operation.
    * - ``rst_ni`` at the top level
      - 1
      - 20,204
-     - 1,791
+     - 1,790.5
    * - ``retire_q`` in each bank (retire copy strobe to the entry clock gates)
      - 1
      - 128
-     - 487
+     - 487.4
    * - ``epoch_q`` in each bank (key epoch to the entries' label select)
      - 1
      - 641
-     - 587
+     - 551.1
    * - ``test_en_i`` in each bank
      - 1
-     - 130
-     - 627
+     - 258
+     - 627.2
    * - ``copy_half_q`` in each bank (retire copy controls)
      - 2
      - 256
-     - 678
+     - 677.9
+   * - ``write_fields_q`` in each bank (field write to the entries' field clock
+       gates)
+     - 1
+     - 129
+     - 734.2
    * - ``key_q`` in each bank (key operands)
      - 120
      - 129
-     - 1,566
-   * - ``write_valid_q``, ``wvalid_q``, ``write_fields_q``, ``write_label_q``
-       in each bank
-     - 6
+     - 1,566.2
+   * - ``write_valid_q``, ``wvalid_q``, ``write_label_q`` in each bank
+     - 5
      - 257
-     - 1,649
+     - 1,649.2
    * - ``cover_q`` in each bank
      - 40
      - 129
-     - 1,754
+     - 1,754.0
    * - ``label_value_q``, ``label_care_q`` in each bank
      - 80
      - 257
-     - 1,786
+     - 1,786.3
    * - ``rst_ni`` in each bank
      - 1
      - 261
-     - 1,794
+     - 1,793.8
    * - ``value_q``, ``care_q`` in each bank
      - 160
      - 129
-     - 1,888
+     - 1,887.5
 
 The epoch, retire and copy controls of the tries, ranges and front end, and
 the trie row select, fan out inside the modules that take them, where
@@ -1813,12 +1817,10 @@ synthesis buffers them, so none of them reaches 64 loads.
 Results
 ~~~~~~~
 
-The figures below come from ``make synth`` on the default build of release
-1.0, with the slot registers in the units and the registered AXI channels of
-the register window. It was not run on revision 1.1, which adds a clock gate
-to each rule entry.
-The whole target took 38 minutes on a machine shared with a layout run and the
-tests, and the top-level OpenSTA run about 3.4 GB.
+The figures below come from ``make synth NPROC=2`` on the default build of
+revision 1.1, which adds a field clock gate to each rule entry. The target
+took 53 minutes (3,199 s) at ``nice`` 10 beside a layout run, and the
+top-level OpenSTA run peaked at 3.4 GB.
 
 .. list-table:: Full-size netlist
    :header-rows: 1
@@ -1826,16 +1828,16 @@ tests, and the top-level OpenSTA run about 3.4 GB.
    * - Figure
      - Value
    * - Cells
-     - 4,284,867
+     - 4,290,540
    * - Flops
      - 711,566
    * - Clock gates
-     - 2,088
+     - 4,136, all latches in ``cay_clock_gate``
    * - Macros
      - 480 ``fakeram7_256x256``, 34 ``fakeram7_2048x39``, 16
        ``fakeregfile_128x64``
    * - Area
-     - 2,061,042 um2, of which 1,438,400 um2 in macros
+     - 2,062,039 um2, of which 1,438,400 um2 in macros
 
 .. list-table:: Worst slack of each path group (ps)
    :header-rows: 1
@@ -1844,13 +1846,13 @@ tests, and the top-level OpenSTA run about 3.4 GB.
      - Slack
      - Path
    * - reg2reg
-     - 482
-     - Bank entry select register to an entry's clock gate (bank run)
+     - 487.4
+     - Retire copy strobe ``retire_q`` to an entry's clock gate (bank run)
    * - in2reg
-     - 611
+     - 611.1
      - ``test_en_i`` to a bank's clock gates
    * - reg2out
-     - 1,317
+     - 1,314.3
      - Result queue read pointer to ``result_o``
    * - in2out
      - none
@@ -1858,8 +1860,10 @@ tests, and the top-level OpenSTA run about 3.4 GB.
 
 OpenSTA checks the enable of a latch-based clock gate against the falling
 edge, when the latch opens, and allows time borrowing up to the rising edge.
-The worst path of the bank run (entry select to an entry's gate) ends at such
-a latch, with half a cycle to spare before borrowing.
+The worst path of the bank run (``retire_q`` to an entry's gate) ends at such
+a latch, with half a cycle to spare before borrowing. Its 426 ps of fan-out
+delay is the unbuffered ``retire_q`` net, which drives the gates of all 128
+entries.
 
 Every AXI input of the register window ends in the window's channel buffers,
 and every AXI output is driven by a flop, so the input-to-output group is
@@ -1872,9 +1876,9 @@ to the clock gate of the source trie's far slot register, at +192 ps, and
 ``s_axi_wvalid_i`` reached ``s_axi_wready_o`` at +1,241 ps. The load enable
 now starts at the window's flops. The worst top-level register path runs from
 the valid flop of the window's write address buffer, through the engine's pop
-and load enable, to the same gate, at +573 ps. From the engine's own flops the
-slot register gates of every unit are reached with +841 ps. Wires are not
-counted before placement (design review R23 and R25).
+and load enable, to the same gate, at +582.0 ps. From the engine's own flops
+the slot register gates of every unit are reached with at least +816.4 ps.
+Wires are not counted before placement (design review R23 and R25).
 
 The key and result ports each belong to one unit, the key ports to the key
 front end and ``result_ready_i`` to the resolve's result queue. Three paths
@@ -1889,13 +1893,13 @@ handshakes, which the front end and the engine count:
      - Slack
    * - ``key_valid_i``
      - Engine in-flight counters, through the key handshake
-     - 1,291
+     - 1,330.7
    * - ``result_ready_i``
      - Engine in-flight counters, through the result handshake
-     - 1,414
+     - 1,467.7
    * - ``result_ready_i``
      - Front end key ready register, through the returned credit
-     - 1,377
+     - 1,434.6
 
 No path from ``key_i`` leaves the front end.
 
@@ -1909,74 +1913,73 @@ No path from ``key_i`` leaves the front end.
      - Logic
    * - Slot registers to the tables and banks (array copy to a bank's
        request gate)
-     - 635
-     - 339
+     - 635.4
+     - 338.6
      - 0
-     - 339
+     - 338.6
    * - Hit vector into the bank encoders (bank encode stage)
-     - 1,599
-     - 616
+     - 1,652.8
+     - 561.5
      - 0
-     - 616
+     - 561.5
    * - Trie access cycle (rank popcount, base add, address mux to 16 macro
        address pins)
-     - 803
-     - 1,369
-     - 532
-     - 837
+     - 914.1
+     - 1,257.9
+     - 530.9
+     - 727.0
    * - Trie data cycle (macro read data, row select, node decode, walk
        register)
-     - 993
-     - 1,195
+     - 1,015.0
+     - 1,198.3
      - 0
-     - 1,195
+     - 1,198.3
    * - Root epoch select and root decode
-     - 1,232
-     - 971
+     - 1,249.9
+     - 960.2
      - 0
-     - 971
+     - 960.2
    * - Counter bypass (read slot decode, forward select)
-     - 894
-     - 1,292
-     - 553
-     - 739
+     - 924.5
+     - 1,261.3
+     - 552.8
+     - 708.5
    * - Register window read mux (read select to the read response buffer)
-     - 1,660
-     - 553
+     - 1,658.8
+     - 554.6
      - 0
-     - 553
+     - 554.6
    * - Bank operand load (assembly stage, to the bank pins)
-     - 768
-     - 205
+     - 763.8
+     - 209.9
      - 0
-     - 205
+     - 209.9
    * - Bank compare stage
-     - 587
-     - 1,616
-     - 998
-     - 618
-   * - Bank entry write
-     - 482
-     - 629
-     - 0
-     - 629
+     - 551.1
+     - 1,652.0
+     - 1,033.3
+     - 618.7
+   * - Bank entry write (retire copy strobe to an entry's clock gate)
+     - 487.4
+     - 623.6
+     - 426.2
+     - 197.4
    * - Cross-bank encode stage
-     - 1,700
-     - 512
+     - 1,646.0
+     - 567.5
      - 0
-     - 512
+     - 567.5
 
 In the compare stage the key's epoch register drives 641 pins in the 128
-entries (580 fF), which takes 1.0 ns before placement. Every bank stage holds
-at most 629 ps of logic (the entry write), so the banks keep one cycle per
-stage and meet the 1.1 ns per stage of the requirements. This holds for logic
-only. The compare stage arrives at 1,616 ps, of which 998 ps is the unplaced
-epoch net, and no bank of 128 entries has been laid out (``make pnr`` lays out
-8 entries), so the delay of that net on the die is not known. The write data of
+entries, which takes 1.0 ns before placement. Every bank stage holds at most
+619 ps of logic (the compare stage), so the banks keep one cycle per stage and
+meet the 1.1 ns per stage of the requirements. This holds for logic only. The
+compare stage arrives at 1,652 ps, of which 1,033 ps is the unplaced epoch
+net, and no bank of 128 entries has been laid out (``make pnr`` lays out 8
+entries), so the delay of that net on the die is not known. The write data of
 a rule reaches its entries through a register in each bank, loaded at the
 assembly step, so that the slot register drives 16 bank registers instead of
-2,048 entries. The bank figures come from the bank run, which the change left
-as it was.
+2,048 entries.
 
 
 Layout
@@ -2128,26 +2131,27 @@ reports before being run again.
   it wrote a DRC report, so the violation types are not known. The bank is
   now laid out on a 100 um die with the pins spread.
 
-The table gives the last run of each unit. Slacks are in ps (setup and hold
-at WC / BC), from the routed design where a run finished and otherwise after
-clock tree synthesis from ``cay_cts_corners.rpt``. Cells are counted after
-detailed placement. Run times are wall times on a shared machine. The rule
-bank was run on revision 1.1 and the other units on release 1.0, each with 6
-or 8 threads (``PNR_CORES``), most of them beside the tests and synthesis. The resolve's routing had the
-machine but for small unit test builds in scheduler groups at nice 19.
-``syn/check_pnr.py`` was run again on the build folders of the seven units
-still on disk and printed PASS for each. The folders of the release 1.0
-rule bank and the trie stage were removed after their runs, so the trie
-stage's figures are those the check printed when it ran. The check printed
-PASS for the revision 1.1 rule bank.
+The table gives the layout of each unit's revision 1.1 netlist. Slacks are
+in ps (setup and hold at WC / BC) from the routed design. Cells are counted
+after detailed placement. Run times are wall times on a shared machine.
+Seven units were laid out on revision 1.1 with ``make pnr-<unit>
+PNR_CORES=8 PNR_DIR=build/pnr``, one layout at a time with 8 threads, and
+``python3 syn/check_pnr.py build/pnr/<unit>`` printed PASS for each. The
+range encoder and the trie result table ran beside tests and mutants, and
+the rule bank beside tests and synthesis. The trie root, the trie stage, the
+key front end and the resolve ran while synthesis, gate-level builds and
+test builds ran beside them at ``nice`` 10. The update engine and the
+register window keep their release 1.0 layouts, because revision 1.1
+synthesizes them to the same netlists (see below). Their build folders
+passed ``syn/check_pnr.py`` again after the runs.
 
 Linux gives each login session its own scheduler group (autogroup) and shares
 the cores between groups before ``nice`` counts. A layout started from one
 session and builds started from three others therefore got about 1.1 of six
 cores, whatever their ``nice`` values. Setting the other groups to nice 19
 (``echo 19 > /proc/<pid>/autogroup``) gave the layout's detailed routing 4.6
-cores. The first detailed routing pass of the trie root took 42 minutes, most
-of it before that setting.
+cores. On release 1.0, the first detailed routing pass of the trie root took
+42 minutes, most of it before that setting.
 
 .. list-table:: Layout results
    :header-rows: 1
@@ -2161,113 +2165,110 @@ of it before that setting.
      - Detailed routing
      - Time, memory
    * - ``cay_key_frontend``
-     - full, 92 x 92 um (51 %)
-     - 30,090
-     - 625.0 / 642.9 (routed)
-     - 27.2 / 18.3 (routed)
+     - full, 8,586 um2 (51 %)
+     - 30,172
+     - 630.8 / 644.7
+     - 25.9 / 19.4
      - 0
-     - 0 violations after four passes (7,270 after the first), 29,033 nets
-       routed, passed
-     - 72 min with 8 threads, 10.1 GB
+     - 0 violations after four passes (7,252 after the first), 29,125 nets
+       routed, passed on revision 1.1
+     - 22.6 min with 8 threads (detailed routing 12 min), 10.1 GB
    * - ``cay_update_engine``
      - full, 68 x 68 um (22 %, set by 1,125 pins)
      - 8,481
-     - 853.5 / 1,125.2 (routed)
-     - 50.1 / 46.9 (routed)
+     - 853.5 / 1,125.2
+     - 50.1 / 46.9
      - 0
      - 0 violations after three passes (1,024 after the first), 7,745 nets
-       routed, passed
+       routed, passed on release 1.0
      - 25 min with 8 threads, 5.0 GB
    * - ``cay_port_range``
-     - full, 55 x 55 um (48 %)
-     - 11,596
-     - 611.2 / 635.8 (routed)
-     - 39.2 / 30.3 (routed)
+     - full, 3,086 um2 (48 %)
+     - 11,686
+     - 618.3 / 637.9
+     - 32.8 / 30.4
      - 0
-     - 0 violations after four passes (2,654 after the first), 11,033 nets
-       routed, passed
-     - 34 min with 8 threads, 5.2 GB
+     - 0 violations after seven passes (2,890 after the first), 11,115 nets
+       routed, passed on revision 1.1
+     - 14.8 min with 8 threads (detailed routing 8 min), 7.4 GB
    * - ``cay_reg_window``
      - full, registered AXI channels, 81 x 81 um (48 %)
      - 22,610
-     - 983.4 / 1,438.2 (routed)
-     - 52.2 / 34.3 (routed)
+     - 983.4 / 1,438.2
+     - 52.2 / 34.3
      - 0
      - 0 violations after four passes (5,607 after the first), 22,504 nets
-       routed, passed
+       routed, passed on release 1.0
      - 72 min with 8 threads, 8.3 GB
    * - ``cay_trie_root``
      - full, 140 x 140 um (25 %, set by 2,504 pins)
-     - 42,226
-     - 484.7 / 889.6 (routed)
-     - 26.2 / 30.2 (routed)
+     - 42,233
+     - 398.1 / 910.9
+     - 29.2 / 21.4
      - 0
-     - 0 violations after seven passes (10,025, 1,120, 673, 29, 1, 1, 0),
-       40,915 nets routed, passed at the second attempt. The first, beside
-       a two-core CI run, was stopped at 80 % of the first pass
-     - 149 min with 6 threads (detailed routing 96 min), 15.3 GB
+     - 0 violations after seven passes (10,185, 1,194, 684, 13, 1, 1, 0),
+       40,911 nets routed, passed on revision 1.1
+     - 57.1 min with 8 threads (detailed routing 41 min), 15.9 GB
    * - ``cay_trie_result``
      - 2,048 entries, 92 x 192 um (41 % with the macros)
-     - 5,088 and 2 macros
-     - 882.6 / 1,330.8 (routed)
-     - 37.2 / 23.9 (routed)
+     - 5,123 and 2 macros
+     - 897.7 / 1,341.1
+     - 35.1 / 23.7
      - 0
-     - 0 violations, 1,233 nets routed, passed at the second attempt with
-       ``HOLD_SLACK_MARGIN`` 50 ps. The first attempt routed cleanly but
-       missed hold by 28.9 ps (WC) and 8.0 ps (BC) from ``slot_data_i`` to
-       the macro write data pins, which hold repair at global routing had
-       met with no margin
-     - 17 min with 6 threads beside another layout, 3.8 GB
+     - 0 violations after five passes (77, 11, 2, 2, 0), 1,268 nets routed,
+       passed on revision 1.1 with ``HOLD_SLACK_MARGIN`` 50 ps. Without the
+       margin, the first layout of release 1.0 routed cleanly but missed
+       hold by 28.9 ps (WC) and 8.0 ps (BC) from ``slot_data_i`` to the
+       macro write data pins
+     - 5.5 min with 8 threads (detailed routing 2 min), 4.1 GB
    * - ``cay_trie_stage``
      - 64 words, 144 x 144 um (39 % with the macros)
-     - 17,201 and 4 macros
-     - 313.2 / 1,135.3 (routed)
-     - 34.8 / 23.8 (routed)
+     - 17,034 and 4 macros
+     - 283.0 / 1,092.2
+     - 36.2 / 21.0
      - 0
-     - 0 violations after six passes (3,976 after the first), 16,371 nets
-       routed, passed
-     - 88 min with 8 threads, 10.3 GB
+     - 0 violations after five passes (4,586, 1,080, 820, 49, 0), 16,203
+       nets routed, passed on revision 1.1
+     - 23.1 min with 8 threads (detailed routing 14 min), 10.4 GB
    * - ``cay_tcam_bank``
      - 8 entries, 74 x 74 um (48 %)
      - 15,877
-     - 530.7 / 587.9 (routed)
-     - 39.1 / 39.7 (routed)
+     - 530.7 / 587.9
+     - 39.1 / 39.7
      - 0
      - 0 violations after seven passes (6,871 after the first), 15,346
-       nets routed, passed on revision 1.1 (``make pnr-cay_tcam_bank
-       PNR_CORES=8 PNR_DIR=build/pnr``)
+       nets routed, passed on revision 1.1
      - 88.5 min with 8 threads (detailed routing 65 min), 7.1 GB
    * - ``cay_resolve``
      - full, 200 x 192 um (47 % with the macros)
-     - 53,449 and 18 macros
-     - 516.4 / 592.0 (routed)
-     - 71.1 / 33.6 (routed)
+     - 53,615 and 18 macros
+     - 470.9 / 624.7
+     - 63.3 / 22.9
      - 0
-     - 0 violations after seven passes (11,137, 1,443, 686, 10, 1, 1, 0),
-       49,729 nets routed, passed at the second attempt with
-       ``HOLD_SLACK_MARGIN`` 50 ps. The first attempt routed with 0
-       violations after seven passes but missed hold at BC by 5.4 ps from
-       the counter flops to a register file's write data pins. The second
-       attempt ran from clock tree synthesis on the first attempt's
-       placement, which the margin does not change
-     - 84 min from clock tree synthesis with 6 threads (detailed routing
-       66 min), 17.6 GB, after 49 min of synthesis and placement beside a CI
-       run
+     - 0 violations after seven passes (12,469, 1,630, 960, 24, 3, 3, 0),
+       49,908 nets routed, passed on revision 1.1 with
+       ``HOLD_SLACK_MARGIN`` 50 ps. Without the margin, the first layout of
+       release 1.0 routed with 0 violations but missed hold at BC by 5.4 ps
+       from the counter flops to a register file's write data pins
+     - 47.4 min with 8 threads (detailed routing 24 min), 18.6 GB
 
 Revision 1.1 changed the rule entry's clock gating, so the rule bank was laid
-out again. The other eight units were laid out on release 1.0, and their
-RTL changed in revision 1.1 by names and by the shared slot decode only. Each
-was synthesized with ``make synth-unit UNIT=<unit> NPROC=2`` on a worktree of
-release 1.0 and on revision 1.1, and the two were compared by cells, flops,
-clock gates, area and worst slack per path group. Where the two differ, the
-RTL of both releases was also checked for equivalence in Yosys
-(``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct``, ``equiv_status
--assert``) with flops matched by name and the slot register and memory
-macros as boxes. That check compares every flop's next state and every
-output, but not clock nets, which neither change touches. The rule bank was
-compared with the tree of its new layout, at the layout's 8 entries.
+out again. The RTL of the other eight units changed by names, by the shared
+slot decode and, in the register window, by the command error mask, which a
+package function now builds because Icarus cannot parse a struct pattern with
+member names. Each unit was synthesized with ``make synth-unit UNIT=<unit>
+NPROC=2`` on a worktree of release 1.0 and on revision 1.1, and the two were
+compared by cells, flops, clock gates, area and worst slack per path group.
+Where the two differ, the RTL of both releases was also checked for
+equivalence in Yosys (``equiv_make``, ``equiv_simple -seq 2``,
+``equiv_induct``, ``equiv_status -assert``) with flops matched by name and
+the slot register and memory macros as boxes. That check compares every
+flop's next state and every output, but not clock nets, which neither change
+touches. The rule bank was compared with the tree of its new layout, at the
+layout's 8 entries. A unit that maps differently was laid out again on
+revision 1.1, and its new layout is the one in the table above.
 
-.. list-table:: Revision 1.1 against the netlists of the laid-out units
+.. list-table:: Revision 1.1 against the release 1.0 netlists of each unit
    :header-rows: 1
 
    * - Unit
@@ -2277,11 +2278,13 @@ compared with the tree of its new layout, at the layout's 8 entries.
    * - ``cay_update_engine``
      - 5,963 / 5,963
      - 1,752.7, 1,398.4, 1,436.8 / the same
-     - Same netlist statistics and slacks, so the layout stands
+     - Same netlist statistics and slacks, so the release 1.0 layout stands
    * - ``cay_reg_window``
      - 20,324 / 20,324
      - 1,458.9, 1,260.7, 1,476.0 / the same
-     - Same netlist statistics and slacks, so the layout stands
+     - Netlist text equal to that of 1.0 once the ``src`` attributes
+       (source line numbers) are removed, with the mask function in place,
+       so the release 1.0 layout stands
    * - ``cay_tcam_bank`` (8 entries)
      - 15,032 / 15,032
      - 720.9, 545.7, 1,494.5 / the same
@@ -2289,33 +2292,33 @@ compared with the tree of its new layout, at the layout's 8 entries.
    * - ``cay_key_frontend``
      - 23,366 / 23,462
      - 1,524.3, 636.2, 1,561.4 / 1,535.5, 636.2, 1,566.5
-     - Mapped differently, logic equivalent (4,287 points proven). The
-       layout is that of 1.0
+     - Mapped differently, logic equivalent (4,287 points proven). Laid out
+       on 1.1
    * - ``cay_port_range``
      - 10,323 / 10,402
      - 1,633.1, 636.2, 1,586.7 / 1,623.3, 636.2, 1,586.7
-     - Mapped differently, logic equivalent (1,803 points proven). The
-       layout is that of 1.0
+     - Mapped differently, logic equivalent (1,803 points proven). Laid out
+       on 1.1
    * - ``cay_trie_result``
      - 1,239 / 1,319
      - 1,695.4, 572.8, 1,423.1 / 1,700.9, 481.5, 1,423.1
-     - Mapped differently, logic equivalent (1,433 points proven). The
-       layout is that of 1.0
+     - Mapped differently, logic equivalent (1,433 points proven). Laid out
+       on 1.1
    * - ``cay_trie_root``
      - 37,566 / 37,484
      - 1,223.8, 1,403.8, 1,359.2 / 1,172.3, 1,399.7, 1,359.1
-     - Mapped differently, logic equivalent (11,949 points proven). The
-       layout is that of 1.0
+     - Mapped differently, logic equivalent (11,949 points proven). Laid out
+       on 1.1
    * - ``cay_trie_stage`` (1,024 words)
      - 20,122 / 19,935
      - 965.0, 362.8, 1,374.4 / 949.9, 423.6, 1,375.0
-     - Mapped differently, logic equivalent (20,705 points proven). The
-       layout (64 words) is that of 1.0
+     - Mapped differently, logic equivalent (20,705 points proven). Laid out
+       on 1.1 at 64 words
    * - ``cay_resolve``
      - 42,870 / 43,035
      - 894.2, 636.2, 1,326.7 / 839.0, 636.2, 1,326.7
-     - Mapped differently, logic equivalent (51,118 points proven). The
-       layout is that of 1.0
+     - Mapped differently, logic equivalent (51,118 points proven). Laid out
+       on 1.1
 
 The shared slot decode is the same logic as the decode it replaced in each
 unit, and the names do not change logic, but synthesis maps a changed source
@@ -2324,9 +2327,7 @@ one, came out with 36 fewer cells until an address helper function and its
 extra net were removed again. Synthesized with the names of revision 1.1 and
 the slot decode of release 1.0, the range encoder and the trie result table
 gave the netlist statistics and slacks of release 1.0, so the names alone
-keep those netlists and the shared decode moves them. The units marked as
-mapped differently need a new layout before their 1.1 netlists are signed
-off.
+keep those netlists and the shared decode moves them.
 
 The logic that revision 1.1 changed outside the laid-out units was checked
 with eqy at full size, each unit's children being boxes: the top level
@@ -2336,20 +2337,21 @@ it the same cells on both releases with its children as boxes. Its eqy run
 was stopped after 4,015 of its 15,738 partitions, all proven.
 
 Recovery and removal were reported and met at both corners for every unit
-above that finished. No path failed after placement, so no RTL change was needed for
-layout. The tightest setup path of the current runs is the trie stage's access
-cycle into the macro address pins (+313.2 ps at WC after routing).
+above. No path failed after placement, so no RTL change was needed for
+layout. The tightest setup path of the current layouts is the trie stage's
+data cycle, from the macro read data to the stage's state register (+283.0 ps
+at WC after routing, ``make pnr-cay_trie_stage``).
 
 Detailed routing memory follows die area more than cells. The router's region
 query holds the M1 and V1 shapes of the row power rails and their vias, which
 grow with the die. The rule bank on a 100 um die (24 %) held 1.0 million V1
 shapes for 14,438 cells. On its 74 um die it held 0.56 million for 15,877
 cells in revision 1.1, peaked at 7.1 GB and finished. The 64-word trie stage on its 144 um
-die held 1.05 million V1 shapes and peaked at 10.3 GB, about what the
+die held 1.05 million V1 shapes and peaked at 10.4 GB, about what the
 256-word stage on its 230 x 206 um die had reached at 20 % of its first pass.
-The trie root on its 140 um die held 2.0 million V1 shapes for 42,226 cells
-and peaked at 15.3 GB. The resolve on its 200 x 192 um die held 1.9 million
-for 53,449 cells and 18 macros and peaked at 17.6 GB, so it needs the
+The trie root on its 140 um die held 2.0 million V1 shapes for 42,233 cells
+and peaked at 15.9 GB. The resolve on its 200 x 192 um die held 1.9 million
+for 53,615 cells and 18 macros and peaked at 18.6 GB, so it needs the
 machine alone.
 
 The resolve holds two 2048 x 39 action macros and sixteen 128 x 64 register
@@ -2397,10 +2399,14 @@ their logic function, which the Liberty files give directly. The X behaviour
 of the vendor models is checked by ``make gate-reset``. ``GATE_TB_LIST`` names
 another testbench file list when needed.
 
-The figures below are from the RTL of release 1.0. Synthesis and the reset check ran
-with two cores on a shared machine at a load average of 8 to 20. The
-functional netlist and the test ran at ``nice`` 5 beside a layout run with six
-threads, so wall times exceed CPU times by far.
+The figures below are from revision 1.1. Every step ran at ``nice`` 10 beside
+a layout run with eight threads, so wall times exceed CPU times by far.
+``make gate-reset`` first failed on 1.1 because Icarus could not parse the
+struct pattern with member names that built the command error mask. The mask
+is now built by a package function, and the figures of ``make gate-reset``
+are from that tree. ``make gate-test`` ran on the tree before the change. The
+two small netlists are the same once the ``src`` attributes (source line
+numbers) are removed.
 
 .. list-table:: Gate-level netlist of the ``small`` build
    :header-rows: 1
@@ -2409,29 +2415,29 @@ threads, so wall times exceed CPU times by far.
      - Value
      - Measured by
    * - Cells
-     - 348,551, of which 35,395 flops, 23 clock gate latches, 60
-       ``fakeram7_64x256`` macros (four per trie stage) and 4
-       ``fakeram7_2048x39`` macros
+     - 344,820, of which 35,395 flops, 39 clock gate latches (16 of them
+       the field gates of the 16 rules), 60 ``fakeram7_64x256`` macros (four
+       per trie stage) and 4 ``fakeram7_2048x39`` macros
      - ``make gate-reset`` (synthesis report)
    * - Synthesis
-     - 13 minutes on a shared machine
+     - 334 s
      - ``make gate-reset``
    * - Functional netlist (Yosys)
-     - 86 s, 1.8 GB
+     - 52 s, 1.8 GB
      - ``make gate-test``
    * - Verilator
-     - 5,390 s, 1,058 s CPU, 5.7 GB
+     - 2,905 s, 1,357 s CPU, 5.7 GB
      - ``make gate-test``
    * - C++ compile, two jobs at ``-O0``
-     - 1,629 s, 862 s CPU, 3.1 GB
+     - 287 s, 408 s CPU, 4.1 GB
      - ``make gate-test``
    * - ``small_classify``
-     - passed at the seed of ``acl_small_classify`` in 165 s (62 s CPU):
+     - passed at the seed of ``acl_small_classify`` in 19 s (19 s CPU):
        3,008 results with 1,792 hits and no mismatch, 7 of them checked at
        exactly 44 cycles
      - ``make gate-test``
    * - Icarus build and run
-     - 187 s and 275 s, 3.6 GB
+     - 134 s and 373 s, 3.6 GB
      - ``make gate-reset``
    * - Reset from X
      - passed: every control output known in reset and after it, and

@@ -198,7 +198,7 @@ Figures from `make test` are printed by the named test in its log under
 | Coverage of the top-level, wrappers and formal simulation tests | 90 % of lines and branches per block, every cover point | classifier 100.0 % lines and 98.9 % branches, route lookup 94.4 % lines and 100.0 % branches, every cover point hit but one excluded with its reason (`.ci/run`, revision 1.1) | `make coverage` after `make test` |
 | Mutants, classifier | every one killed, at most two waived | 27 killed, 3 proved equivalent by eqy (M04, M21, M32), none waived (`.ci/run`, revision 1.1) | `make mutants` |
 | AXI writes and reads per cycle, BREADY and RREADY high | one of each per cycle | 1.000 writes and 1.000 reads per cycle (64 of each in 64 cycles), each answered 2 cycles after acceptance | `make test`, `acl_axi_throughput` |
-| Synthesis, full size | 450 MHz at the slow corner | +482 ps worst slack before placement, met | `make synth` |
+| Synthesis, full size | 450 MHz at the slow corner | +487.4 ps worst slack before placement, met (revision 1.1) | `make synth` |
 | CI run time, 8 cores, both blocks | about half an hour | 1,568 s, every step passed (lint 166 s, test 682 s, elab 333 s, coverage 1 s, formal 68 s, mutants 1,001 s), beside no other job | `.ci/run` on a clean clone with an empty HOME |
 | CI run time, 2 cores | about half an hour | missed: stopped after 96 minutes in `make test` with 19 of 89 tests passed and none failed, beside layouts on the other cores; 5,645 s in the last complete run, before the shared builds | `.ci/run` under `taskset -c 0,1` |
 
@@ -217,22 +217,23 @@ changes while the set still fits:
 Full-size synthesis (`make synth`, ORFS Yosys and OpenSTA for ASAP7 at the
 slow corner, before placement, ideal clock, 2,222 ps). Each group of tables
 holds its own clock-gated slot register, loaded by the update engine, so that
-no net of the top level other than the reset has more than 64 loads. These
-figures are from the RTL of release 1.0. Revision 1.1 adds one clock gate to
-each of the 2,048 rule entries, and `make synth` has not been run on it:
+no net of the top level other than the reset has more than 64 loads. The
+figures are from revision 1.1, which adds a field clock gate to each of the
+2,048 rule entries. `make synth NPROC=2` took 53 minutes at nice 10 beside a
+layout run, with a peak of 3.4 GB:
 
 | Figure | Value |
 |--------|-------|
-| Cells | 4,284,867 |
+| Cells | 4,290,540 |
 | Flops | 711,566 |
-| Clock gates | 2,088 |
+| Clock gates | 4,136 |
 | Macros | 480 `fakeram7_256x256`, 34 `fakeram7_2048x39`, 16 `fakeregfile_128x64` |
 | Area | 2.06 mm2, of which 1.44 mm2 in macros |
-| Worst slack, register to register | +482 ps (bank entry select to an entry's clock gate) |
-| Worst slack, input to register | +611 ps (`test_en_i` to a bank's clock gates) |
-| Worst slack, register to output | +1,317 ps |
+| Worst slack, register to register | +487.4 ps (a bank's retire copy strobe `retire_q` to an entry's clock gate) |
+| Worst slack, input to register | +611.1 ps (`test_en_i` to a bank's clock gates) |
+| Worst slack, register to output | +1,314.3 ps (result queue read pointer to `result_o`) |
 | Worst slack, input to output | no path |
-| Window buffer to the farthest slot register gate | +573 ps (write address buffer valid, through the engine's load enable) |
+| Window buffer to the farthest slot register gate | +582.0 ps (write address buffer valid, through the engine's load enable) |
 | AXI inputs past the register window | no path |
 
 The named paths and the logic delay of each bank stage (every one under
@@ -252,43 +253,50 @@ more edge (layout section of `doc/verification.rst`). The logic that the rule
 array and the label tries hold around their child units (slot register
 copies, key assembly, rule valid read select, read-back merge) and the top
 level are in no layout run and are timed only by `make synth`. All nine
-units passed. The rule bank, the range encoder and the trie result table were
-laid out on revision 1.1 and the other six on release 1.0 (Revision 1.1 below says which of them 1.1 maps to the same
-netlist). Those runs had 6 or 8 threads, most of them beside tests and
-synthesis:
+units passed. Seven were laid out on revision 1.1 with `make pnr-<unit>
+PNR_CORES=8 PNR_DIR=build/pnr`, one layout at a time with 8 threads, and
+`python3 syn/check_pnr.py build/pnr/<unit>` printed PASS for each.
+Synthesis, gate-level builds and test builds ran beside the last four (trie
+root, trie stage, key front end and resolve) at nice 10. The update engine
+and the register window keep their release 1.0 layouts, because revision 1.1
+synthesizes them to the same netlists (Revision 1.1 below):
 
 | Unit | Size | Result | Measured by |
 |------|------|--------|-------------|
 | `cay_tcam_bank` | 8 of 128 entries, 553 pins, 74 um square die, 15,877 cells, 2,496 um2 at 48 % | passed on revision 1.1: 15,346 nets routed, none unrouted, no overflow, 0 DRC after seven passes (6,871 after the first); setup +530.7 ps (WC), +587.9 ps (BC); hold +39.1 ps (WC), +39.7 ps (BC); recovery +1,631.0 ps and removal +36.3 ps (WC); 88.5 minutes with 8 threads (detailed routing 65 minutes) on a machine shared with tests, synthesis and other jobs, 7.1 GB | `make pnr-cay_tcam_bank PNR_CORES=8 PNR_DIR=build/pnr` |
-| `cay_trie_stage` | 64 words, 2,601 pins, 4 macros, 144 um square die, 17,201 cells, 7,871 um2 at 39 % | passed: 16,371 nets routed, none unrouted, no overflow, 0 DRC; setup +313.2 ps (WC), +1,135.3 ps (BC); hold +34.8 ps (WC), +23.8 ps (BC); recovery +1,597.9 ps and removal +69.2 ps (WC); 88 minutes with 8 threads on a shared machine, 10.3 GB | `make pnr-cay_trie_stage PNR_CORES=8` |
-| `cay_reg_window` | full size with the registered AXI channels, 1,213 pins, 22,610 cells, 3,033 um2 at 48 % | passed: 22,504 nets routed, none unrouted, no overflow, 0 DRC; setup +983.4 ps (WC), +1,438.2 ps (BC); hold +52.2 ps (WC), +34.3 ps (BC); recovery +1,186.4 ps and removal +33.3 ps (WC); 72 minutes, 8.3 GB | `make pnr-cay_reg_window PNR_CORES=8` |
+| `cay_trie_stage` | 64 words, 2,601 pins, 4 macros, 144 um square die, 17,034 cells, 7,844 um2 at 39 % | passed on revision 1.1: 16,203 nets routed, none unrouted, no overflow, 0 DRC after five passes (4,586 after the first); setup +283.0 ps (WC), +1,092.2 ps (BC); hold +36.2 ps (WC), +21.0 ps (BC); recovery +1,621.0 ps and removal +41.2 ps (WC); 23.1 minutes (detailed routing 14 minutes), 10.4 GB | `make pnr-cay_trie_stage PNR_CORES=8 PNR_DIR=build/pnr` |
+| `cay_reg_window` | full size with the registered AXI channels, 1,213 pins, 22,610 cells, 3,033 um2 at 48 % | passed on release 1.0, whose netlist 1.1 keeps: 22,504 nets routed, none unrouted, no overflow, 0 DRC; setup +983.4 ps (WC), +1,438.2 ps (BC); hold +52.2 ps (WC), +34.3 ps (BC); recovery +1,186.4 ps and removal +33.3 ps (WC); 72 minutes, 8.3 GB | `make pnr-cay_reg_window PNR_CORES=8` |
 | `cay_port_range` | full size, 147 pins, 11,686 cells, 1,364 um2 at 48 % | passed on revision 1.1: 11,115 nets routed, none unrouted, no overflow, 0 DRC; setup +618.3 ps (WC), +637.9 ps (BC); hold +32.8 ps (WC), +30.4 ps (BC); recovery +1,185.3 ps and removal +60.5 ps (WC); 14.8 minutes with 8 threads beside tests and mutants, 7.4 GB | `make pnr-cay_port_range PNR_CORES=8 PNR_DIR=build/pnr` |
-| `cay_key_frontend` | full size, 875 pins, 30,090 cells, 4,127 um2 at 51 % | passed: 29,033 nets routed, none unrouted, no overflow, 0 DRC; setup +625.0 ps (WC), +642.9 ps (BC); hold +27.2 ps (WC), +18.3 ps (BC); recovery +1,069.9 ps and removal +21.4 ps (WC); 72 minutes, 10.1 GB | `make pnr-cay_key_frontend PNR_CORES=8` |
-| `cay_update_engine` | full size, 1,125 pins, 68 um die (set by the pins), 8,481 cells, 956 um2 at 22 % | passed: 7,745 nets routed, none unrouted, no overflow, 0 DRC; setup +853.5 ps (WC), +1,125.2 ps (BC); hold +50.1 ps (WC), +46.9 ps (BC); recovery +1,241.9 ps and removal +39.4 ps (WC); 25 minutes, 5.0 GB | `make pnr-cay_update_engine PNR_CORES=8` |
-| `cay_trie_root` | full size, 2,504 pins, 140 um square die (set by the pins), 42,226 cells, 4,704 um2 at 25 % | passed at the second attempt: 40,915 nets routed, none unrouted, no overflow, 0 DRC after seven passes (10,025 after the first); setup +484.7 ps (WC), +889.6 ps (BC); hold +26.2 ps (WC), +30.2 ps (BC); recovery +1,126.4 ps and removal +46.2 ps (WC); 149 minutes with 6 threads, detailed routing 96 minutes, 15.3 GB. The first attempt, beside a two-core CI run, was stopped at 80 % of the first detailed routing pass | `make pnr-cay_trie_root PNR_CORES=6` |
-| `cay_trie_result` | 2,048 of 16,384 entries, 236 pins, 2 macros, 92 x 192 um die, 5,123 cells, 6,999 um2 at 41 % | passed on revision 1.1, with hold repaired at the 50 ps margin of `syn/units.mk`: 1,268 nets routed, none unrouted, no overflow, 0 DRC; setup +897.7 ps (WC), +1,341.1 ps (BC); hold +35.1 ps (WC), +23.7 ps (BC); recovery +1,619.7 ps and removal +74.7 ps (WC); 5.5 minutes with 8 threads beside tests and mutants, 4.1 GB. On release 1.0 it passed at the second attempt; the first, with no margin, missed hold by 28.9 ps (WC) and 8.0 ps (BC) from the slot data inputs to the macro write data pins | `make pnr-cay_trie_result PNR_CORES=8 PNR_DIR=build/pnr` |
-| `cay_resolve` | full size, 2,323 pins, 18 macros placed by `syn/macro_resolve.tcl`, 200 x 192 um die, 53,449 cells, 17,576 um2 at 47 % with the macros | passed at the second attempt, with hold repaired at a 50 ps margin: 49,729 nets routed, none unrouted, no overflow, 0 DRC after seven passes (11,137 after the first); setup +516.4 ps (WC), +592.0 ps (BC); hold +71.1 ps (WC), +33.6 ps (BC); recovery +1,054.3 ps and removal +91.5 ps (WC); clock tree synthesis to the end in 84 minutes with 6 threads (detailed routing 66 minutes), 17.6 GB, on the placement of the first attempt (49 minutes beside a CI run). The first attempt routed with 0 DRC but missed hold at BC by 5.4 ps from the counter flops to a register file's write data pins | `make pnr-cay_resolve PNR_CORES=6` |
+| `cay_key_frontend` | full size, 875 pins, 8,586 um2 die, 30,172 cells, 4,140 um2 at 51 % | passed on revision 1.1: 29,125 nets routed, none unrouted, no overflow, 0 DRC after four passes (7,252 after the first); setup +630.8 ps (WC), +644.7 ps (BC); hold +25.9 ps (WC), +19.4 ps (BC); recovery +1,100.6 ps and removal +25.0 ps (WC); 22.6 minutes (detailed routing 12 minutes), 10.1 GB | `make pnr-cay_key_frontend PNR_CORES=8 PNR_DIR=build/pnr` |
+| `cay_update_engine` | full size, 1,125 pins, 68 um die (set by the pins), 8,481 cells, 956 um2 at 22 % | passed on release 1.0, whose netlist 1.1 keeps: 7,745 nets routed, none unrouted, no overflow, 0 DRC; setup +853.5 ps (WC), +1,125.2 ps (BC); hold +50.1 ps (WC), +46.9 ps (BC); recovery +1,241.9 ps and removal +39.4 ps (WC); 25 minutes, 5.0 GB | `make pnr-cay_update_engine PNR_CORES=8` |
+| `cay_trie_root` | full size, 2,504 pins, 140 um square die (set by the pins), 42,233 cells, 4,701 um2 at 25 % | passed on revision 1.1: 40,911 nets routed, none unrouted, no overflow, 0 DRC after seven passes (10,185 after the first); setup +398.1 ps (WC), +910.9 ps (BC); hold +29.2 ps (WC), +21.4 ps (BC); recovery +1,143.9 ps and removal +32.4 ps (WC); 57.1 minutes (detailed routing 41 minutes), 15.9 GB | `make pnr-cay_trie_root PNR_CORES=8 PNR_DIR=build/pnr` |
+| `cay_trie_result` | 2,048 of 16,384 entries, 236 pins, 2 macros, 92 x 192 um die, 5,123 cells, 6,999 um2 at 41 % | passed on revision 1.1, with hold repaired at the 50 ps margin of `syn/units.mk`: 1,268 nets routed, none unrouted, no overflow, 0 DRC after five passes (77 after the first); setup +897.7 ps (WC), +1,341.1 ps (BC); hold +35.1 ps (WC), +23.7 ps (BC); recovery +1,619.7 ps and removal +74.7 ps (WC); 5.5 minutes beside tests and mutants, 4.1 GB. Without the margin, the first layout of release 1.0 missed hold by 28.9 ps (WC) from the slot data inputs to the macro write data pins | `make pnr-cay_trie_result PNR_CORES=8 PNR_DIR=build/pnr` |
+| `cay_resolve` | full size, 2,323 pins, 18 macros placed by `syn/macro_resolve.tcl`, 200 x 192 um die, 53,615 cells, 17,594 um2 at 47 % with the macros | passed on revision 1.1, with hold repaired at the 50 ps margin of `syn/units.mk`: 49,908 nets routed, none unrouted, no overflow, 0 DRC after seven passes (12,469 after the first); setup +470.9 ps (WC), +624.7 ps (BC); hold +63.3 ps (WC), +22.9 ps (BC); recovery +1,313.1 ps and removal +149.2 ps (WC); 47.4 minutes (detailed routing 24 minutes), 18.6 GB. Without the margin, the first layout of release 1.0 routed with 0 DRC but missed hold at BC by 5.4 ps from the counter flops to a register file's write data pins | `make pnr-cay_resolve PNR_CORES=8 PNR_DIR=build/pnr` |
 
 Gate level, on the netlist of the `small` build (one bank of 16 rules, 64 trie
-words per stage, 256 results, no source trie, ranges or counters). The method
-is in the gate-level section of `doc/verification.rst`:
+words per stage, 256 results, no source trie, ranges or counters), from
+revision 1.1. The method is in the gate-level section of
+`doc/verification.rst`:
 
 | Check | Result | Measured by |
 |-------|--------|-------------|
-| Synthesis, release 1.0 RTL | 348,551 cells, of which 35,395 flops, 23 clock gate latches, 60 `fakeram7_64x256` and 4 `fakeram7_2048x39` macros, 13 minutes on a shared machine | `make gate-reset` |
-| Reset from X in Icarus with the ASAP7 cell models, release 1.0 RTL | passed: every control output known in reset and in the 400 cycles after it, `key_ready_o` rising 2 cycles after reset | `make gate-reset` |
-| `small_classify` under Verilator, each cell replaced by its Liberty function, release 1.0 RTL | passed: 3,008 results with 1,792 hits and no mismatch, 7 of them checked at exactly 44 cycles, in 165 s after a build of 2 hours 6 minutes beside a layout run | `make gate-test` |
+| Synthesis | 344,820 cells, of which 35,395 flops, 39 clock gate latches, 60 `fakeram7_64x256` and 4 `fakeram7_2048x39` macros, 334 s at nice 10 beside a layout run | `make gate-reset` |
+| Reset from X in Icarus with the ASAP7 cell models | passed: every control output known in reset and in the 400 cycles after it, `key_ready_o` rising 2 cycles after reset | `make gate-reset` |
+| `small_classify` under Verilator, each cell replaced by its Liberty function | passed: 3,008 results with 1,792 hits and no mismatch, 7 of them checked at exactly 44 cycles, in 19 s after a build of 54 minutes at nice 10 beside layout runs | `make gate-test` |
 
 ## Revision 1.1
 
 Revision 1.1 revises release 1.0 with the same ports, registers, slot timing
-and 44-cycle latency. It is not a release yet: a release passes `make pnr` on
-its own netlists, and four of the units that 1.1 maps differently from 1.0
-(`cay_key_frontend`, `cay_resolve`, `cay_trie_root` and `cay_trie_stage`)
-have not been laid out again (see the layout table above and
-`doc/known_issues.rst`). The VERSION register still
+and 44-cycle latency. Every unit's layout matches its 1.1 netlist, and 1.1
+has passed `make synth`, `make gate-reset` and `make gate-test` (figures
+above).
+
+It is called a revision and not a release because the VERSION register still
 reads 0x00010000, so that the register window keeps the netlist of its
-layout. The revision makes these changes:
+release 1.0 layout. A release 1.1 that sets VERSION to 0x00010001 changes
+that netlist by the constant, so it needs one more layout of
+`cay_reg_window` and the gate-level checks again. The revision makes these
+changes:
 
 - The value and care flops of each rule entry have a clock gate of their
   own, opened only by a write of the rule's fields, so the retire copy after
@@ -302,6 +310,9 @@ layout. The revision makes these changes:
 - The seven units that decode the update slot call one package function,
   `slot_decode`.
 - `HaltFollowsStatus_A` tests the same `CommandErrorMask` as the flush.
+- `CommandErrorMask` is built by the package function
+  `command_error_mask()`, because Icarus cannot parse a struct pattern with
+  member names, and `make gate-reset` failed on it.
 - The host model times its staging less the cost of one clock read, and
   counts the root prefix among the staged ones.
 
@@ -310,9 +321,11 @@ Each check of the revision, with the command that measured it:
 | Check | Figure | Measured by |
 |-------|--------|-------------|
 | Value and care flops clocked only on field writes | 135 clock edges in `match_unit`, each for a field write to its entry, none on a RULE_VALID write or a retire copy; a copy of the tree with the 1.0 gating failed all three match tests | `make test` (`match_unit`, `match_unit_min`, `match_unit_counter_carry`) |
-| Rule bank layout | passed, 15,346 nets routed, 0 DRC; setup +530.7 ps (WC) and +587.9 ps (BC), hold +39.1 ps (WC) and +39.7 ps (BC), recovery +1,631.0 ps and removal +36.3 ps (WC); 88.5 minutes, 7.1 GB (table above) | `make pnr-cay_tcam_bank PNR_CORES=8`, then `python3 syn/check_pnr.py build/pnr/cay_tcam_bank` |
-| Laid-out units with the same netlist as their layout | `cay_update_engine` and `cay_reg_window` against release 1.0, and the rule bank against the tree of its new layout: equal cells, flops, clock gates, area and worst slack per path group | `make synth-unit UNIT=<unit> NPROC=2` on both trees |
-| Laid-out units mapped differently | `cay_key_frontend`, `cay_port_range`, `cay_resolve`, `cay_trie_root`, `cay_trie_stage` and `cay_trie_result`: logic equivalent to 1.0, but synthesis maps the shared slot decode to a different netlist, so their 1.0 layouts no longer match. `cay_port_range` and `cay_trie_result` passed `make pnr` again on 1.1 (layout table above); the other four are not laid out on 1.1 | `make synth-unit UNIT=<unit> NPROC=2` on both trees, and a Yosys equivalence check run by hand (layout section of `doc/verification.rst`) |
+| Layouts on 1.1 | `cay_tcam_bank`, `cay_port_range`, `cay_trie_result`, `cay_trie_root`, `cay_trie_stage`, `cay_key_frontend` and `cay_resolve` passed, every net routed, 0 DRC, tightest setup +283.0 ps (trie stage, WC) and tightest hold +19.4 ps (key front end, BC) (layout table above) | `make pnr-<unit> PNR_CORES=8 PNR_DIR=build/pnr`, then `python3 syn/check_pnr.py build/pnr/<unit>` |
+| Units with the same netlist as their 1.0 layout | `cay_update_engine` and `cay_reg_window`: equal cells, flops, clock gates, area and worst slack per path group. With the mask function, the register window's netlist text equals that of 1.0 once the `src` attributes (source line numbers) are removed | `make synth-unit UNIT=<unit> NPROC=2` on both trees |
+| Units mapped differently | `cay_key_frontend`, `cay_port_range`, `cay_resolve`, `cay_trie_root`, `cay_trie_stage` and `cay_trie_result`: logic equivalent to 1.0, but synthesis maps the shared slot decode to a different netlist, so each was laid out again on 1.1 (row above) | `make synth-unit UNIT=<unit> NPROC=2` on both trees, and a Yosys equivalence check run by hand (layout section of `doc/verification.rst`) |
+| Full-size synthesis | met before placement, worst slack +487.4 ps, 4,136 clock gates (table above) | `make synth NPROC=2` |
+| Gate level, `small` build | reset from X passed; `small_classify` passed with 3,008 results and no mismatch (table above) | `make gate-reset`, `make gate-test` |
 | Top level and rule array | equivalent to 1.0 at full size, children as boxes | eqy, run by hand (no make target) |
 | Tests | all 102 classifier tests passed, beside the route lookup's 37 | `make test` in `.ci/run` on a clean clone |
 | Lint and elaboration | passed, 4,136 latches, all in `cay_clock_gate` | `make -j2 lint`, `make -j2 elab` |
@@ -321,18 +334,20 @@ Each check of the revision, with the command that measured it:
 | Mutants | M06, M09, M10 and M25 left the table because the slot decode removed their lines, and M32 to M35 were drawn in their place from the control lines of the same units. M33, M34 and M35 were killed and M32 (`- 2'b1` for `- 1'b1`, the same value) was proved equivalent by eqy. The other 26 rows follow their moved lines and were not run again | `make mutants MUTANT_ARGS="--ids M32 M33 M34 M35"` |
 
 The revision passed `.ci/run` on a clean clone (lint, test, elab, coverage,
-formal and mutants, figures in Measured results above). It was not run
-through `make synth`, `make gate-reset` or `make gate-test`, whose figures
-above are those of release 1.0.
+formal and mutants, figures in Measured results above). `make synth`, `make
+gate-test` and the layouts of the trie root, trie stage, key front end and
+resolve ran on the tree just before the mask function. Only the register window
+uses the mask, and the function leaves its netlist and that of the `small`
+build unchanged, `src` attributes aside. `make gate-reset` ran on the tree
+with the function.
 
-The release carries deviations and misses, each with its reason in
+The revision carries deviations and misses, each with its reason in
 `doc/known_issues.rst`. Among them: the trie root is held in flops rather
-than SRAM, the layouts of the units that 1.1 maps differently are those of
-1.0, the builds that leave out one option alone are linted and elaborated
-but not simulated, the smallest build runs 43 of the 46 default top-level
-tests, the gate-level checks run on the `small` build of release 1.0 only,
-the logic around the array's banks and the tries' stages and the top level
-are in no layout run, and CI on two cores misses its half-hour aim.
+than SRAM, the builds that leave out one option alone are linted and
+elaborated but not simulated, the smallest build runs 43 of the 46 default
+top-level tests, the gate-level checks run on the `small` build only, the
+logic around the array's banks and the tries' stages and the top level are
+in no layout run, and CI on two cores misses its half-hour aim.
 
 Open points, failed targets and checks that were not run are listed in
 `doc/known_issues.rst`.
