@@ -300,15 +300,16 @@ open against its plan and specification.
    * - Item
      - Status and reason
    * - Layout of the route units (``make pnr-route``)
-     - Not run. Every route unit has a size in ``syn/units.mk`` and has
-       passed synthesis and the floorplan, but none has been placed, so the
-       plan's target of every unit through ``make pnr`` at reduced size is
-       not met. The levels are laid out with narrower words than the
-       product, because every word bit is a pin. The engine has no size
-       parameter, and its 8,320 pins set a 460 um die, so its layout is
-       expected to take hours. Timing is known only before placement
-       (``make synth-route``, +484.9 ps worst slack with an ideal clock and
-       unbuffered nets).
+     - Missed. The front end, the window and the result unit passed at full
+       size. Both level forms (``cay_route_level_upper`` and
+       ``cay_route_level_route``, with narrower words than the product,
+       because every word bit is a pin) routed with no violation and met
+       setup, but missed hold at the macro write data pins by up to 19.8 ps
+       at BC on their first attempt. Their second attempt, with hold repaired
+       at the 50 ps margin that the classifier's units with the same path
+       use, has not been run. The engine has no size parameter, and its 8,320
+       pins set a 460 um die, so it has not been laid out. The figures are in
+       the route verification guide, section Layout.
    * - Nets left to placement
      - In ``make synth-route`` the slot data of the route level drives the
        write data pins of all 80 rows (80 loads per bit, +1,426.9 ps before

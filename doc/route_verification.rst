@@ -15,8 +15,8 @@ starts from random initial state. ``dv/run_tests.py`` builds with
 ``+verilator+rand+reset+2`` and ``+verilator+seed+N``, so every flop and
 memory word starts from random bits that change with the seed. You run the
 route and level unit tests with ``make test``, or alone with ``python3
-dv/run_tests.py route_ level_unit`` (route build). In the last such run on
-main all 36 tests passed.
+dv/run_tests.py route_ level_unit`` (the route and route_macros builds). In
+the last ``.ci/run`` on a clean clone all 62 of them passed.
 
 Top-level testbench
 -------------------
@@ -957,45 +957,88 @@ about eleven times the area of the classifier's 140 um trie root, whose layout
 took 15.3 GB. The engine's layout is therefore not expected to finish within
 an hour, and it may not fit in the memory of a shared machine.
 
-Expected run times
-^^^^^^^^^^^^^^^^^^
+Results
+^^^^^^^
 
-The estimates below compare each unit with the classifier unit of the
-nearest cells, macros and die in the layout results of *Verification*,
-Layout. Those runs shared the machine with tests and synthesis, so a run on
-an otherwise idle machine can take a third to a half of these times.
+Each unit was laid out with ``make pnr-route-<unit> PNR_CORES=4
+PNR_DIR=build/pnr-route`` and checked with ``python3 syn/check_pnr.py
+build/pnr-route/<unit>:<module>``. The runs had four threads at ``nice`` 10
+beside a classifier layout, a CI run and each other, so their wall times are
+long for their size. Slacks are in ps at WC / BC after routing, and cells are
+counted after detailed placement.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Nearest classifier run
-     - Expected time, 8 threads
+     - Cells
+     - Setup
+     - Hold
+     - Detailed routing
+     - Time, memory
      - Result
-   * - ``cay_route_window``
-     - ``cay_tcam_bank``, 15,877 cells on 74 um, 88.5 min
-     - 40 to 90 min
-     - Not run
-   * - ``cay_route_result``
-     - ``cay_tcam_bank``
-     - 40 to 90 min
-     - Not run
    * - ``cay_route_frontend``
-     - ``cay_trie_result``, 5,088 cells and two macros, 17 min
-     - 10 to 20 min
-     - Not run
+     - 5,762 and 1 macro, 48 x 192 um (45 % with the macro)
+     - 622.1 / 634.5
+     - 37.7 / 3.2
+     - 0 violations after four passes (370 after the first), 3,255 nets
+       routed
+     - 6.3 min, 2.4 GB
+     - Passed
+   * - ``cay_route_window``
+     - 15,213, 70.1 um square (46 %)
+     - 992.5 / 1,518.0
+     - 58.9 / 44.8
+     - 0 violations after five passes (3,527 after the first), 14,507 nets
+       routed
+     - 38.4 min (detailed routing 10 min), 5.4 GB
+     - Passed
+   * - ``cay_route_result``
+     - 15,548, 70.8 um square (46 %)
+     - 821.5 / 1,334.1
+     - 36.8 / 37.5
+     - 0 violations after five passes (3,639 after the first), 14,712 nets
+       routed
+     - 36.7 min (detailed routing 28 min), 5.5 GB
+     - Passed
    * - ``cay_route_level_upper``
-     - ``cay_trie_stage``, 17,201 cells and four macros on 144 um, 88 min
-     - 50 to 90 min
-     - Not run
+     - 20,669 and 4 macros, 136 um square (50 % with the macros)
+     - 608.1 / 626.1
+     - -9.5 / -19.8
+     - 0 violations after five passes (4,043 after the first), 19,753 nets
+       routed
+     - 66.3 min (detailed routing 36 min), 8.5 GB
+     - Failed on hold, first attempt
    * - ``cay_route_level_route``
-     - ``cay_trie_stage``
-     - 50 to 100 min
-     - Not run
+     - 19,694 and 4 macros, 128 x 204 um (54 % with the macros)
+     - 548.4 / 594.7
+     - 22.1 / -11.5
+     - 0 violations after five passes (3,303 after the first), 16,936 nets
+       routed
+     - 47.4 min (detailed routing 35 min), 7.9 GB
+     - Failed on hold, first attempt
    * - ``cay_route_engine``
-     - ``cay_trie_root``, 42,226 cells on 140 um, 149 min with 6 threads
-     - Several hours
+     - 56,452 after synthesis, 460 um square (3.5 %, set by 8,320 pins)
      - Not run
+     - Not run
+     - Not run
+     - Not run
+     - Not run, because its pin-bound die would take hours and more memory
+       than a shared machine has
+
+Every routed unit had no global routing overflow, no unrouted net and met
+setup, recovery and removal at both corners. Hold is repaired at the flow's
+default margin for the route units, and no ``HOLD_SLACK_MARGIN`` is set for
+them. Both level forms missed hold at the write data pins of a macro (``wd_in``),
+which the slot data reach through wires alone: the level 1 form by 9.5 ps at
+WC and 19.8 ps at BC, the route level form by 11.5 ps at BC. The classifier's
+trie result table and resolve missed hold on the same kind of path, and both
+passed with hold repaired at a 50 ps margin (*Verification*, Layout). The
+levels' second attempt, with that margin in ``syn/units.mk``, has not been
+run. The front end met hold with +3.2 ps at BC, the smallest positive figure
+of any layout of either block. A first run of the route level form was
+stopped by the kernel's out-of-memory killer beside a CI run, and it gave no
+result.
 
 Deliberate test bugs
 --------------------
@@ -1106,9 +1149,12 @@ What is not yet verified
 
 * No gate-level check of the route lookup has been made. ``make gate-reset``
   and ``make gate-test`` cover the classifier's ``small`` build only.
-* No route unit has been laid out. ``make pnr-route`` has taken each unit
-  through the floorplan only, so the route plan's target of every unit laid
-  out at reduced size is not met, and the timing above is before placement.
+* The route plan's target of every unit laid out at reduced size is not
+  met. The front end, the window and the result unit passed ``make
+  pnr-route``. Both level forms routed with no violation but missed hold at
+  the macro write data pins, and the engine, whose 8,320 pins set a 460 um
+  die, has not been laid out (`Layout`_). The full-size timing above is
+  before placement.
 * The ``_macros`` tests were chosen to reach every route table through the
   macros, and two of them repeat reset tests there. The other route tests,
   ``route_formal_sim`` and the level unit

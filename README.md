@@ -121,11 +121,25 @@ in its log under `build/test/logs/`. Targets are the route plan's:
 | Full-size timing, before placement | 450 MHz at the slow corner | met: +484.9 ps worst slack (engine to a slot register's clock gate), +1,176.5 ps worst flop to flop (1,011.6 ps of logic); 373,608 cells, 78,916 flops, 737 macros | `make synth-route` |
 | Update protocol model | correct runs pass, faulty variants give counterexamples | 2 correct runs pass (up to 96,957 states), 4 faulty variants each give a counterexample | `make model` |
 | Formal proofs | all pass | 3 of 3 unbounded proofs pass (window, engine, front end) | `make formal` |
-| Coverage of the route lookup's files | 90 % of lines and branches, every cover point | 94.4 % lines (272 of 288), 100.0 % branches (194 of 194), every cover point hit but `UpperMiss_C`, excluded because the form check makes it unreachable | `make coverage` after `make test`, in `.ci/run` |
+| Coverage of the route lookup's files | 90 % of lines and branches, every cover point | 94.4 % lines (272 of 288), 100.0 % branches (190 of 190), every cover point hit but `UpperMiss_C`, excluded because the form check makes it unreachable | `make coverage` after `make test`, in `.ci/run` |
 | Mutants of the route lookup | every one killed, at most two waived | 29 of 30 killed, R12 waived (a marker flop's reset value that no port can show) | `make mutants`, in `.ci/run` |
 
-Not yet run for the route lookup: `make pnr` of its units, gate-level checks,
-and a layout of any kind. The known issues list the rest.
+Layout of the route units (`make pnr-route-<unit> PNR_CORES=4
+PNR_DIR=build/pnr-route`, first attempts, four threads at `nice` 10 beside
+other jobs):
+
+| Unit | Size and die | Result |
+|------|--------------|--------|
+| `cay_route_frontend` | full, one `fakeram7_2048x39`, 48 x 192 um, 5,762 cells | passed: 0 DRC, setup +622.1 ps (WC) and +634.5 ps (BC), hold +37.7 ps (WC) and +3.2 ps (BC), 6.3 minutes, 2.4 GB |
+| `cay_route_window` | full, 70.1 um square, 15,213 cells at 46 % | passed: 0 DRC, setup +992.5 / +1,518.0 ps, hold +58.9 / +44.8 ps, 38.4 minutes, 5.4 GB |
+| `cay_route_result` | full, 70.8 um square, 15,548 cells at 46 % | passed: 0 DRC, setup +821.5 / +1,334.1 ps, hold +36.8 / +37.5 ps, 36.7 minutes, 5.5 GB |
+| `cay_route_level_upper` | level 1 form, 1,024-bit words, four `fakeram7_64x256`, 136 um square, 20,669 cells | failed on hold: 0 DRC, setup +608.1 / +626.1 ps, hold -9.5 / -19.8 ps at the macro write data pins, 66.3 minutes, 8.5 GB |
+| `cay_route_level_route` | route level form, 512-bit words, four `fakeram7_256x256`, 128 x 204 um, 19,694 cells | failed on hold: 0 DRC, setup +548.4 / +594.7 ps, hold +22.1 / -11.5 ps at the macro write data pins, 47.4 minutes, 7.9 GB |
+| `cay_route_engine` | full, 8,320 pins on a 460 um die | not run |
+
+Not yet run for the route lookup: the levels' second layout attempt (hold
+repaired with a margin), the engine's layout and the gate-level checks. The
+known issues list the rest.
 
 ## Layout
 
@@ -193,13 +207,13 @@ Figures from `make test` are printed by the named test in its log under
 | Re-encode of 1,000 prefixes on a trie filled to 8,192 | no key lost, stalled or misclassified | 103,883 keys in 106,190 cycles with 2,307 slots, none misclassified | `make test`, `acl_reencode_full` |
 | Rule modifications and moves at 2,040 of 2,048 rules | no key misclassified | 72 modified, 110 moved, 18 rejected before writing (no free index keeps the order) | `make test`, `acl_rule_churn` |
 | Encoder example, maximum label length (basic, exclusive, adaptive) | 7, 6, 4 | 7, 6, 4 | `make test`, `host_model` |
-| Tests, both blocks | all pass | 139 passed, 0 failed: the classifier's 102 and the route lookup's 37 (682 s on 8 cores in `.ci/run`, revision 1.1) | `make test` |
-| Formal proofs, both blocks | all pass | 9 of 9 unbounded proofs pass: the classifier's 6 and the route lookup's 3 (68 s at `nice` 10 in `.ci/run`, revision 1.1) | `make formal` |
+| Tests, both blocks | all pass | 166 passed, 0 failed: the classifier's 104 and the route lookup's 62 (1,002 s on 8 cores in `.ci/run`, revision 1.1) | `make test` |
+| Formal proofs, both blocks | all pass | 9 of 9 unbounded proofs pass: the classifier's 6 and the route lookup's 3 (22 s at `nice` 10 in `.ci/run`, revision 1.1) | `make formal` |
 | Coverage of the top-level, wrappers and formal simulation tests | 90 % of lines and branches per block, every cover point | classifier 100.0 % lines and 98.9 % branches, route lookup 94.4 % lines and 100.0 % branches, every cover point hit but one excluded with its reason (`.ci/run`, revision 1.1) | `make coverage` after `make test` |
 | Mutants, classifier | every one killed, at most two waived | 27 killed, 3 proved equivalent by eqy (M04, M21, M32), none waived (`.ci/run`, revision 1.1) | `make mutants` |
 | AXI writes and reads per cycle, BREADY and RREADY high | one of each per cycle | 1.000 writes and 1.000 reads per cycle (64 of each in 64 cycles), each answered 2 cycles after acceptance | `make test`, `acl_axi_throughput` |
 | Synthesis, full size | 450 MHz at the slow corner | +487.4 ps worst slack before placement, met (revision 1.1) | `make synth` |
-| CI run time, 8 cores, both blocks | about half an hour | 1,568 s, every step passed (lint 166 s, test 682 s, elab 333 s, coverage 1 s, formal 68 s, mutants 1,001 s), beside no other job | `.ci/run` on a clean clone with an empty HOME |
+| CI run time, 8 cores, both blocks | about half an hour | missed in the last run: 4,163 s, every step passed (lint 397 s, test 1,002 s, elab 629 s, coverage 2 s, formal 22 s, mutants 3,115 s), beside two route unit layouts of four threads each at `nice` 10. The run before, beside no other job and with 139 tests, took 1,568 s | `.ci/run` on a clean clone with an empty HOME |
 | CI run time, 2 cores | about half an hour | missed: stopped after 96 minutes in `make test` with 19 of 89 tests passed and none failed, beside layouts on the other cores; 5,645 s in the last complete run, before the shared builds | `.ci/run` under `taskset -c 0,1` |
 
 Trie words used per stage (stages 1 to 15) by the four 8,192-prefix capacity
@@ -327,7 +341,7 @@ Each check of the revision, with the command that measured it:
 | Full-size synthesis | met before placement, worst slack +487.4 ps, 4,136 clock gates (table above) | `make synth NPROC=2` |
 | Gate level, `small` build | reset from X passed; `small_classify` passed with 3,008 results and no mismatch (table above) | `make gate-reset`, `make gate-test` |
 | Top level and rule array | equivalent to 1.0 at full size, children as boxes | eqy, run by hand (no make target) |
-| Tests | all 102 classifier tests passed, beside the route lookup's 37 | `make test` in `.ci/run` on a clean clone |
+| Tests | all 104 classifier tests passed, beside the route lookup's 62 | `make test` in `.ci/run` on a clean clone |
 | Lint and elaboration | passed, 4,136 latches, all in `cay_clock_gate` | `make -j2 lint`, `make -j2 elab` |
 | Formal proofs | 6 of 6 classifier proofs pass, beside the route lookup's 3 | `make formal` in `.ci/run` |
 | Known issues hold no data corruption, hang or missing feature | none listed; the deviations and missed targets that remain are listed in `doc/known_issues.rst` | `doc/known_issues.rst` |
