@@ -1233,6 +1233,29 @@ package cay_route_tb_pkg;
       void'(path.pop_back());
     endfunction
 
+    // Find the route-level bucket whose walk a route's prefix takes, and the upper buckets on
+    // the way down, or null where no child covers the prefix
+    local function cay_route_bucket holder_of(cay_route_tree tree, addr_t prefix,
+                                              int unsigned length, ref cay_route_bucket path[$]);
+      cay_route_bucket bucket;
+      bucket = tree.root;
+      while (bucket.level != LevelRoute) begin
+        cay_route_bucket next;
+        next = null;
+        path.push_back(bucket);
+        foreach (bucket.children[i])
+        if (bucket.children[i].pivot <= length && mask_addr(
+                prefix, bucket.children[i].pivot
+            ) == bucket.children[i].prefix) begin
+          next = bucket.children[i];
+          break;
+        end
+        if (next == null) return null;
+        bucket = next;
+      end
+      return bucket;
+    endfunction
+
     // Plan a change of one route by rebuilding only the subtree of the lowest upper bucket
     // above it that can take the result, and by rewriting the default route of buckets
     // outside that subtree. Whole-VRF changes and anything that no subtree takes go to plan().
@@ -1271,21 +1294,8 @@ package cay_route_tb_pkg;
       end
 
       // Walk down to the route-level bucket that holds the route
-      bucket = old.root;
-      while (bucket.level != LevelRoute) begin
-        cay_route_bucket next;
-        next = null;
-        path.push_back(bucket);
-        foreach (bucket.children[i])
-        if (bucket.children[i].pivot <= length && mask_addr(
-                prefix, bucket.children[i].pivot
-            ) == bucket.children[i].prefix) begin
-          next = bucket.children[i];
-          break;
-        end
-        if (next == null) return plan(change, ops, freed);
-        bucket = next;
-      end
+      bucket = holder_of(old, prefix, length, path);
+      if (bucket == null) return plan(change, ops, freed);
 
       // Edit the host's set in place, undone on a rejection
       existed = table_in.has(prefix, length);
@@ -1385,6 +1395,7 @@ package cay_route_tb_pkg;
       cay_route_tree tree;
       cay_route_table table_in;
       cay_route_bucket own;
+      cay_route_bucket path[$];
       cay_route_bucket affected[$];
       cay_route_bucket written[$];
       route_t defaults[$];
@@ -1411,20 +1422,8 @@ package cay_route_tb_pkg;
       if (change.present[0] && existed && hop_before == change.hops[0]) return 1'b0;
 
       // Walk down to the route-level bucket that holds the route
-      own = tree.root;
-      while (own.level != LevelRoute) begin
-        cay_route_bucket next;
-        next = null;
-        foreach (own.children[i])
-        if (own.children[i].pivot <= length && mask_addr(
-                prefix, own.children[i].pivot
-            ) == own.children[i].prefix) begin
-          next = own.children[i];
-          break;
-        end
-        if (next == null) return 1'b0;
-        own = next;
-      end
+      own = holder_of(tree, prefix, length, path);
+      if (own == null) return 1'b0;
       at = -1;
       foreach (own.routes[i])
       if (own.routes[i].length == length && own.routes[i].prefix == prefix) at = i;
