@@ -65,6 +65,9 @@ module cay_reg_window
   localparam int unsigned EntryWidth = $bits(cay_cmd_entry_t);
   localparam int unsigned WordWidth = StagingWordIndexWidth;
   localparam int unsigned RespWidth = AxiRespWidth;
+  // READs in the FIFO, and READs started and not yet captured: each at most the FIFO depth,
+  // because fewer slots than that fit in the pipeline's latency
+  localparam int unsigned ReadCountWidth = $clog2(CmdFifoDepth + 1);
 
   // Split an address into page, word and byte
   localparam int unsigned ByteOffsetWidth = $clog2(AxiStrbWidth);
@@ -139,6 +142,11 @@ module cay_reg_window
   logic                                                 irq_q;
   logic                                                 readback_valid_q;
   logic                                                 readback_set_q;
+  logic                                                 readback_last;
+  logic           [   ReadCountWidth-1:0]               reads_queued_q;
+  logic           [   ReadCountWidth-1:0]               reads_issued_q;
+  logic                                                 read_popped_q;
+  logic                                                 read_lost_q;
   logic           [         ReadBits-1:0]               readback_q;
   logic           [         RegWidth-1:0]               lookups_q;
   logic           [         RegWidth-1:0]               banks_q;
@@ -244,6 +252,11 @@ module cay_reg_window
   logic [WordWidth-1:0] write_word;
   logic                 push_dropped;
   logic                 read_pushed;
+  logic                 read_queued;
+  logic                 read_taken;
+  logic                 read_discarded;
+  logic                 read_started;
+  logic                 read_flushed;
 
   assign {write_status, write_irq_enable, write_cmd, write_data, write_error, write_word} =
       address_entry;
@@ -260,6 +273,7 @@ module cay_reg_window
   // Clear the read-back valid bit on a READ that is dropped too, so the host never takes the
   // previous READ's data for its own.
   assign read_pushed = write_execute && write_cmd && (write_value[OpcodeWidth-1:0] == OpRead);
+  assign read_queued = read_pushed && !fifo_full;
 
   // Build the FIFO entry
   always_comb begin
@@ -368,13 +382,51 @@ module cay_reg_window
     end
   end
 
+  // Follow every READ queued until its data is captured or it is lost. The engine reports an
+  // error in the cycle after it takes an entry that starts no slot, so a READ taken in one cycle
+  // has started its slot when no error comes in the next. A flush empties the FIFO.
+  assign read_taken = cmd_valid_o && cmd_ready_i && (head_q.kind == EntryCommand)
+                   && (head_q.payload[OpcodeWidth-1:0] == OpRead);
+  assign read_discarded = read_popped_q && (err_invalid_i || err_range_i || err_discarded_i);
+  assign read_started = read_popped_q && !read_discarded;
+  assign read_flushed = flush_o && (reads_queued_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_queued_q <= '0;
+      reads_issued_q <= '0;
+      read_popped_q  <= 1'b0;
+      read_lost_q    <= 1'b0;
+    end else begin
+      if (flush_o) begin
+        reads_queued_q <= '0;
+      end else begin
+        reads_queued_q <= reads_queued_q + ReadCountWidth'(read_queued)
+                        - ReadCountWidth'(read_taken);
+      end
+      reads_issued_q <= reads_issued_q + ReadCountWidth'(read_started)
+                      - ReadCountWidth'(rd_valid_i);
+      read_popped_q <= read_taken;
+      // A lost READ is the last one queued, because every entry behind it is lost as well
+      if (read_queued) begin
+        read_lost_q <= 1'b0;
+      end else if (read_discarded || read_flushed) begin
+        read_lost_q <= 1'b1;
+      end
+    end
+  end
+
+  // The capture is that of the last READ queued when no other READ is open and none was lost
+  assign readback_last = (reads_queued_q == '0) && (reads_issued_q == '0) && !read_popped_q
+                      && !read_lost_q;
+
   // Track read-back valid, a READ push wins over the set
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       readback_valid_q <= 1'b0;
     end else if (read_pushed) begin
       readback_valid_q <= 1'b0;
-    end else if (readback_set_q) begin
+    end else if (readback_set_q && readback_last) begin
       readback_valid_q <= 1'b1;
     end
   end
@@ -559,10 +611,21 @@ module cay_reg_window
   // Check the read-back capture
   `CAY_ASSERT_KNOWN(ReadbackReturnKnown_A, rd_valid_i)
   `CAY_ASSERT(ReadbackCaptured_A, rd_valid_i |=> readback_q == $past(rd_data_i))
-  `CAY_ASSERT(ReadbackValidSet_A, readback_set_q && !read_pushed |=> readback_valid_q)
+  `CAY_ASSERT(ReadbackValidSet_A,
+              readback_set_q && readback_last && !read_pushed |=> readback_valid_q)
+  `CAY_ASSERT(ReadbackValidOnlyLast_A,
+              !readback_valid_q && !(readback_set_q && readback_last) |=> !readback_valid_q)
+  `CAY_ASSERT(ReadsQueuedNoOverflow_A, read_queued |-> reads_queued_q != '1)
+  `CAY_ASSERT(ReadsQueuedNoUnderflow_A, read_taken |-> reads_queued_q != '0)
+  `CAY_ASSERT(ReadsIssuedNoOverflow_A, read_started |-> reads_issued_q != '1)
+  `CAY_ASSERT(ReadsIssuedNoUnderflow_A, rd_valid_i |-> reads_issued_q != '0)
+  `CAY_ASSERT(ReadsQueuedInFifo_A, 32'(reads_queued_q) <= 32'(fifo_count))
 
   `CAY_COVER(DropWhenFull_C, push_dropped)
   `CAY_COVER(ReadPushMeetsSet_C, read_pushed && readback_set_q)
+  `CAY_COVER(CaptureNotLast_C, readback_set_q && !readback_last)
+  `CAY_COVER(ReadDiscarded_C, read_discarded)
+  `CAY_COVER(ReadFlushed_C, read_flushed)
   `CAY_COVER(SetMeetsClear_C, write_execute && write_status && |(status_set & status_clear))
 
 endmodule
