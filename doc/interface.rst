@@ -97,8 +97,8 @@ Build parameters
    * - ``CountersEn``
      - 1
      - At 0 there are no packet counters. The table ``COUNTER`` is absent and
-       the block takes its first key and AXI transfer in the second cycle
-       after reset is released
+       the block takes its first key and AXI transfer in cycle 2 after reset
+       (see Reset)
    * - ``TrieWords``
      - 1024
      - Words per trie stage. Reduced only for layout runs
@@ -112,8 +112,8 @@ Build parameters
      - 128
      - Rules present in each bank, 1 to 128. Reduced only for layout runs
 
-A command that names an absent table is an invalid command. The smallest build
-sets the first three parameters to 0.
+A WRITE or READ that names an absent table is an invalid command. The
+smallest build sets the first three parameters to 0.
 
 ``Banks`` and ``BankRules`` leave every port, register, table index range and
 the rule index format (bank * 128 + entry) as they are. Rule i is present when
@@ -197,13 +197,14 @@ A key accepted in cycle 0 has its result on ``result_o`` with
 ``result_valid_o`` high in cycle 44 whenever the result queue is empty at that
 point and the sink is ready. The pipeline never stalls. A stalled sink fills
 the 64-entry result queue, and results then wait in the queue in key order.
-Results always leave in key order, none lost or duplicated.
+A result that waited is shown in the cycle after the handshake of the result
+ahead of it. Results always leave in key order, none lost or duplicated.
 
 ``key_ready_o`` is low in these cycles:
 
 * in reset, and after reset until the counters have been cleared. The first
-  key and the first AXI transfer are taken together, 2,049 cycles after reset
-  is released with counters and 2 cycles after it without,
+  key and the first AXI transfer are taken together, in cycle 2,049 with
+  counters and in cycle 2 without (cycles counted as in Reset),
 * in an update slot, which is one cycle per table WRITE or READ command,
 * when no result-queue credit is left. The block admits a key only if the
   result queue is certain to have room for it. With the sink always ready a
@@ -447,14 +448,18 @@ ignored. Reserved bits read as zero.
 ENGINE bits:
 
 * busy is high while the command FIFO holds an entry, or the engine executes a
-  command, holds an update slot or runs a FLIP.
-* drain pending is high while a FLIP waits for the old epoch's keys.
+  command, holds an update slot or runs a FLIP. With nothing behind it, busy
+  clears 44 cycles after the slot of a WRITE or READ.
+* drain pending is high while a FLIP waits for the old epoch's keys. It
+  clears at most two cycles after the result handshake of the old epoch's
+  last key.
 * init done rises once the counters have been cleared after reset.
 * read-back valid is cleared by every CMD write with the READ opcode, also
   one that is dropped because the FIFO is full, and set when a READ's data has
   been captured into READBACK. When both happen in one cycle, it is cleared.
   A READ that is discarded after a command error never sets it, so wait for
-  read-back valid or any command error bit.
+  read-back valid or any command error bit. Read-back valid is set at most 45
+  cycles after the slot of the READ whose data is captured.
 
 STATUS bits are sticky and write-one-to-clear. A hardware set wins over a
 clear in the same cycle. Bits 3:0 are command errors. While any of them is
@@ -466,6 +471,12 @@ ones to command error bits that are clear flushes nothing, so you can clear
 every bit with 0x1F while an update is queued. ``irq_o`` is high while
 ``STATUS & IRQ_ENABLE`` is not zero.
 
+A command error sets its STATUS bit two cycles after the engine takes the
+command, which is cycle c + 5 for a command accepted in cycle c with the FIFO
+empty, the engine idle and no slot held. LOOKUPS and BANKS count a key, and
+STATUS epoch fault is set for it, at most 38 cycles after the key's
+acceptance.
+
 AXI4-Lite behaviour
 ~~~~~~~~~~~~~~~~~~~
 
@@ -473,8 +484,9 @@ Every AXI output of the block is driven by a flop, and no AXI input reaches
 past the register window's own registers. Each of the AW, W and AR channels
 has a two-entry input buffer, and each of the B and R channels a two-entry
 response buffer. ``awready``, ``wready`` and ``arready`` are high while their
-buffer has a free entry. They are independent, so an address may be taken
-before, with or after its data.
+buffer has a free entry. An entry frees its place at the end of the cycle in
+which its transfer executes. The channels are independent, so an address may
+be taken before, with or after its data.
 
 A write is accepted in the cycle in which the later of its AW and W
 handshakes is taken. Writes execute in the order in which they are accepted,
@@ -1009,8 +1021,9 @@ Errors
    * - CMD or DATA write while the FIFO is full
      - Dropped, SLVERR
      - overflow
-   * - Invalid opcode, table code over 14, table absent from this build, READ
-       of RULE, WRITE of COUNTER, clear on anything but READ of COUNTER
+   * - Invalid opcode, WRITE or READ with a table code over 14 or a table
+       absent from this build, READ of RULE, WRITE of COUNTER, clear on
+       anything but READ of COUNTER
      - Discarded, no slot
      - invalid command
    * - Index out of range for the table (invalid is checked first)
@@ -1107,9 +1120,13 @@ The block has one clock domain. While ``rst_ni`` is low, ``key_ready_o``,
 ``result_valid_o`` and every AXI ready and valid output are low. Reset clears
 the epoch to 0, every valid bit, both roots of each trie, the class, mask and
 range tables, the default actions, the credits, the in-flight counts, the
-command FIFO, the staging buffer, the engine and the STATUS, IRQ_ENABLE,
-LOOKUPS and BANKS registers. Keys, results and commands in flight are lost.
-The result fields, ``bresp``, ``rdata`` and ``rresp`` are undefined while
-their valid output is low, also after reset. After reset the block clears the
-counters (one entry per cycle) and then sets ENGINE init done. From the next cycle on it accepts keys and AXI transfers.
-The first keys miss with the default action zero and set no status bit.
+command FIFO, the staging buffer, the engine, the read-back registers and the
+STATUS, IRQ_ENABLE, LOOKUPS and BANKS registers. Keys, results and commands in
+flight are lost. The result fields, ``bresp``, ``rdata`` and ``rresp`` are
+undefined while their valid output is low, also after reset.
+
+Cycle 0 is the cycle that ends with the first rising edge of ``clk_i`` at
+which ``rst_ni`` is high. After reset the block clears the counters (one entry
+per cycle) and then sets ENGINE init done. From the next cycle on it accepts
+keys and AXI transfers. The first keys miss with the default action zero and
+set no status bit.

@@ -483,8 +483,9 @@ Every AXI output of the block is driven by a flop, and no AXI input reaches
 past the register window's own registers. Each of the AW, W and AR channels
 has a two-entry input buffer, and each of the B and R channels a two-entry
 response buffer. ``awready``, ``wready`` and ``arready`` are high while their
-buffer has a free entry. They are independent, so an address may be taken
-before, with or after its data.
+buffer has a free entry. An entry frees its place at the end of the cycle in
+which its transfer executes. The channels are independent, so an address may
+be taken before, with or after its data.
 
 A write is accepted in the cycle in which the later of its AW and W handshakes
 is taken. Writes execute in the order in which they are accepted, at most one
@@ -813,8 +814,9 @@ Reading back
 Each READ overwrites the read-back register when its marker passes the table,
 and READs complete in command order whatever tables they read. To use the data,
 wait for the READ's write response, then for read-back valid, before you read
-READBACK. Push the next READ only after the data of those READBACK reads has
-returned.
+READBACK. Push a READ only after the previous READ's data has returned or a
+command error bit is set, also when you do not use its data, and then wait
+for its read-back valid.
 
 Errors
 ------
@@ -860,9 +862,10 @@ complete.
 
 The parity bit is set by a key whose walk ends with ERROR. PARITY_WHERE takes
 the table and index of the failing read of the first such key while the bit is
-clear, and of a key whose error meets the clear in one cycle. To recover, find
-the bucket or VRF entry from PARITY_WHERE, write it again, then clear the
-parity bit.
+clear, and of a key whose error meets the clear in one cycle. The parity bit
+and PARITY_WHERE are set when the key's result enters the result queue, so the
+first such key is the first in key order. To recover, find the bucket or VRF
+entry from PARITY_WHERE, write it again, then clear the parity bit.
 
 Recovery from a command error
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
