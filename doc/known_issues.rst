@@ -31,6 +31,24 @@ Targets and checks
        the earlier floorplan and +249.0 ps with the macros in facing
        columns. The margin must be checked again on a routed full-size
        stage.
+   * - Memory macros at the slow and fast corners
+     - Missed. The PDK has one Liberty view of each macro, at the typical
+       corner (``tt_1.0_25.0``, 0.7 V, 25 C), and ``syn/config.mk`` adds the
+       views of ``fakeram7_256x256``, ``fakeram7_64x256``,
+       ``fakeram7_2048x39`` and ``fakeregfile_128x64`` to the libraries of
+       both the WC and the BC corner. No derate is applied in this revision,
+       so every macro arc (read access, write setup and write hold) is timed
+       at typical in both corners. The WC and BC slacks of ``cay_trie_stage``,
+       ``cay_trie_result`` and ``cay_resolve`` in ``make pnr`` and the slacks
+       of ``make synth`` and ``make synth-unit`` are therefore not slow- and
+       fast-corner figures on the paths that start or end at a macro. These
+       are the macro read data to flops (among them the trie stage's data
+       cycle, the tightest setup path of all layouts at +283.0 ps at WC), the
+       flops to the macro address, enable and write data pins, and the hold
+       repairs at the write data pins of the trie result table and the
+       resolve, whose 50 ps margin was met against the typical hold
+       requirement. This misses the requirement of no negative setup or hold
+       slack at the slow and fast corners on those paths.
    * - Layout (``make pnr``)
      - Passed by all nine units, the rule bank (8 of 128 entries), the trie
        stage (64 words) and the trie result table (2,048 of 16,384 entries)
@@ -310,6 +328,19 @@ open against its plan and specification.
        use, has not been run. The engine has no size parameter, and its 8,320
        pins set a 460 um die, so it has not been laid out. The figures are in
        the route verification guide, section Layout.
+   * - Memory macros at the slow and fast corners
+     - Missed. ``syn/route_config.mk``, which the unit layouts read through
+       ``syn/route_units_config.mk``, adds the typical Liberty views of
+       ``fakeram7_256x256``, ``fakeram7_64x256`` and ``fakeram7_2048x39``
+       (0.7 V, 25 C, the only view that the PDK has) to the libraries of both
+       the WC and the BC corner, with no derate in this revision. The WC and
+       BC slacks of ``cay_route_frontend``, ``cay_route_level_upper`` and
+       ``cay_route_level_route`` and the slacks of ``make synth-route`` are
+       therefore typical figures on the paths that start or end at a macro:
+       the macro read data to flops, the flops to the macro address, enable
+       and write data pins, and the hold at the write data pins that both
+       level forms missed. This misses the requirement of no negative setup
+       or hold slack at the slow and fast corners on those paths.
    * - Nets left to placement
      - In ``make synth-route`` the slot data of the route level drives the
        write data pins of all 80 rows (80 loads per bit, +1,426.9 ps before

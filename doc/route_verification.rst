@@ -675,7 +675,8 @@ and its figure. A target is met only where that run checks it in full.
      - Met
    * - 450 MHz at the slow corner at full size
      - ``make synth-route``: worst slack +484.9 ps (`Synthesis`_)
-     - Met before placement with an ideal clock. Not laid out
+     - Met before placement with an ideal clock, with the macro arcs at
+       typical (`Synthesis`_). Not laid out
    * - Every unit through ``make pnr`` at reduced size
      - ``make pnr-route``: sizes set and floorplans passed, layout not run
        (`Layout`_)
@@ -768,7 +769,11 @@ Synthesis
 
 ``make synth-route`` synthesizes the whole route lookup at full size for
 ASAP7 and times it at the slow corner with a 2,222 ps clock, before placement
-and with an ideal clock.
+and with an ideal clock. The macros are timed with their only Liberty view,
+at the typical corner (0.7 V, 25 C), so a path that starts or ends at a macro
+is timed with slow-corner cells and a typical macro, and its slack is not a
+slow-corner figure (*Known issues*, Memory macros at the slow and fast
+corners).
 
 .. list-table::
    :header-rows: 1
@@ -803,6 +808,9 @@ and with an ideal clock.
      - +484.9 ps (the worst path above)
    * - Window read multiplexer
      - +1,421.1 ps
+
+The rows Level to macro pins and Macro data out are macro arcs, timed at
+typical.
 
 No path from ``key_i`` or ``key_valid_i`` ends outside ``u_frontend``. Paths
 from ``result_ready_i`` end only inside ``u_result`` (result register
@@ -1026,6 +1034,15 @@ counted after detailed placement.
      - Not run, because its pin-bound die would take hours and more memory
        than a shared machine has
 
+Both corners read the same typical views of the macros (0.7 V, 25 C), the
+only ones that the PDK has, and differ in the standard cell libraries only.
+The rows of ``cay_route_frontend``, ``cay_route_level_upper`` and
+``cay_route_level_route`` therefore time every macro arc at typical: the
+macro read data to flops, the flops to the macro address, enable and write
+data pins, and the hold at the write data pins. Their WC and BC slacks on
+those paths miss the requirement of slow- and fast-corner figures (*Known
+issues*, Memory macros at the slow and fast corners).
+
 Every routed unit had no global routing overflow, no unrouted net and met
 setup, recovery and removal at both corners. Hold is repaired at the flow's
 default margin for the route units, and no ``HOLD_SLACK_MARGIN`` is set for
@@ -1155,6 +1172,8 @@ What is not yet verified
   the macro write data pins, and the engine, whose 8,320 pins set a 460 um
   die, has not been laid out (`Layout`_). The full-size timing above is
   before placement.
+* The macros are timed with their typical views at both corners, in the
+  layouts and in ``make synth-route`` (`Layout`_).
 * The ``_macros`` tests were chosen to reach every route table through the
   macros, and two of them repeat reset tests there. The other route tests,
   ``route_formal_sim`` and the level unit

@@ -825,9 +825,13 @@ missing.
    * - Layout of every unit, all nets routed, no router DRC violation, no
        negative setup or hold slack at WC and BC
      - ``make pnr``, see *Layout*
-     - Met. All nine units pass with the netlists of revision 1.1, with the
-       tightest setup at +283.0 ps (``cay_trie_stage``, WC) and the tightest
-       hold at +19.4 ps (``cay_key_frontend``, BC). The logic around the
+     - Met for the cell arcs and missed for the macro arcs. All nine units
+       pass with the netlists of revision 1.1, with the tightest setup at
+       +283.0 ps (``cay_trie_stage``, WC) and the tightest hold at +19.4 ps
+       (``cay_key_frontend``, BC). The macros of ``cay_trie_stage``,
+       ``cay_trie_result`` and ``cay_resolve`` are timed with their typical
+       views at both corners (Known issues, Memory macros at the slow and
+       fast corners). The logic around the
        array's banks and the tries' stages and the top level are in no
        layout run (Known issues, Logic in no layout run)
    * - Separate minimum and maximum delays on every port
@@ -836,7 +840,8 @@ missing.
    * - Full-size design synthesized and timed at 450 MHz
      - ``make synth``
      - Met before placement on revision 1.1, +487.4 ps register to
-       register, +611.1 ps input to register, +1,314.3 ps register to output
+       register, +611.1 ps input to register, +1,314.3 ps register to output,
+       with the macro arcs at typical (*Timing*)
    * - Every timing exception with a reason
      - ``syn/cay_acl.sdc``
      - Met. The constraints hold no exception
@@ -1669,6 +1674,10 @@ Timing
 Yosys flow on ASAP7 (``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``)
 and times the netlist with OpenSTA at the slow corner against the 2,222 ps
 clock of ``syn/cay_acl.sdc``, with the macro Liberty files and an ideal clock.
+The PDK has one Liberty view of each macro, at the typical corner (0.7 V,
+25 C), so a path that starts or ends at a macro is timed with slow-corner
+cells and a typical macro. Its slack is not a slow-corner figure (Known
+issues, Memory macros at the slow and fast corners).
 Every instance of the rule entry, the bank, the trie stage, the trie root and
 the trie result table elaborates to one module, which
 ``syn/merge_modules.tcl`` compares and keeps, so that each is mapped once. The
@@ -1972,6 +1981,9 @@ No path from ``key_i`` leaves the front end.
      - 0
      - 567.5
 
+The trie access cycle ends at the macro address pins and the trie data cycle
+starts at the macro read data, so both take the macro arcs at typical.
+
 In the compare stage the key's epoch register drives 641 pins in the 128
 entries, which takes 1.0 ns before placement. Every bank stage holds at most
 619 ps of logic (the compare stage), so the banks keep one cycle per stage and
@@ -2002,9 +2014,12 @@ were run that way in a separate ``PNR_DIR``.
 After clock tree synthesis and after the final report, ``syn/report_corners.tcl``
 writes the worst slack of each path group at the WC and BC corners, with
 propagated clocks and recovery and removal checks turned on, and counts the
-signal nets that have no wire. ``syn/check_pnr.py`` then applies the pass
-criteria below. A missing report, a missing path group or corner, or a line
-of the corner report that it does not recognize fails the unit.
+signal nets that have no wire. The two corners differ in the standard cell
+libraries only (SS at 0.63 V and 100 C, FF at 0.77 V and 0 C). Both read
+the same typical views of the macros, the only ones that the PDK has.
+``syn/check_pnr.py`` then applies the pass criteria below. A missing
+report, a missing path group or corner, or a line of the corner report that
+it does not recognize fails the unit.
 
 .. list-table:: Pass criteria
    :header-rows: 1
@@ -2254,6 +2269,15 @@ cores. On release 1.0, the first detailed routing pass of the trie root took
        from the counter flops to a register file's write data pins
      - 47.4 min with 8 threads (detailed routing 24 min), 18.6 GB
 
+The rows of ``cay_trie_stage``, ``cay_trie_result`` and ``cay_resolve``
+time every macro arc at typical in both corners. These are the macro read
+data to flops, the flops to the macro address, enable and write data pins,
+and the hold repairs at the write data pins of the trie result table and the
+resolve, whose 50 ps margin was met against the typical hold requirement.
+Their WC and BC slacks on those paths therefore miss the requirement of
+slow- and fast-corner figures (Known issues, Memory macros at the slow and
+fast corners).
+
 Revision 1.1 changed the rule entry's clock gating, so the rule bank was laid
 out again. The RTL of the other eight units changed by names, by the shared
 slot decode and, in the register window, by the command error mask, which a
@@ -2342,7 +2366,8 @@ Recovery and removal were reported and met at both corners for every unit
 above. No path failed after placement, so no RTL change was needed for
 layout. The tightest setup path of the current layouts is the trie stage's
 data cycle, from the macro read data to the stage's state register (+283.0 ps
-at WC after routing, ``make pnr-cay_trie_stage``).
+at WC after routing, ``make pnr-cay_trie_stage``), with the macro read at
+typical.
 
 Detailed routing memory follows die area more than cells. The router's region
 query holds the M1 and V1 shapes of the row power rails and their vias, which

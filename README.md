@@ -118,7 +118,7 @@ in its log under `build/test/logs/`. Targets are the route plan's:
 | Capacity shapes, full size | every shape loads and classifies | public table 262,144 + 16,368 routes, data-centre hosts 133,120, isolated hosts 16,384, nesting 257: all classify with no key misrouted (the three large shapes preloaded through the memory hierarchy, each beside a window-loaded test of the same shape at a smaller size) | `make test`, `route_capacity_*` |
 | Route churn, 20,000 changes on the full public table, full-rate keys, random sink backpressure | no key misrouted, lost, duplicated, reordered or stalled beyond its slot, each address switches once | met: 3,599,708 keys checked; bucket writes per change mean 1.57, maximum 94 (335 splits, 603 merges) | `python3 dv/run_tests.py --test-list dv/tests/list_long.txt route_churn_long` (outside CI; `route_churn` runs 300 changes in CI) |
 | VRF of 16,384 routes replaced under full-rate keys | old answers before the VRF write, new after, exactly | met, twice, checked against the link slot | `make test`, `route_vrf_replace_full` |
-| Full-size timing, before placement | 450 MHz at the slow corner | met: +484.9 ps worst slack (engine to a slot register's clock gate), +1,176.5 ps worst flop to flop (1,011.6 ps of logic); 373,608 cells, 78,916 flops, 737 macros | `make synth-route` |
+| Full-size timing, before placement | 450 MHz at the slow corner | met with the macro arcs at typical: +484.9 ps worst slack (engine to a slot register's clock gate), +1,176.5 ps worst flop to flop (1,011.6 ps of logic); 373,608 cells, 78,916 flops, 737 macros | `make synth-route` |
 | Update protocol model | correct runs pass, faulty variants give counterexamples | 2 correct runs pass (up to 96,957 states), 4 faulty variants each give a counterexample | `make model` |
 | Formal proofs | all pass | 3 of 3 unbounded proofs pass (window, engine, front end) | `make formal` |
 | Coverage of the route lookup's files | 90 % of lines and branches, every cover point | 94.4 % lines (272 of 288), 100.0 % branches (190 of 190), every cover point hit but `UpperMiss_C`, excluded because the form check makes it unreachable | `make coverage` after `make test`, in `.ci/run` |
@@ -136,6 +136,13 @@ other jobs):
 | `cay_route_level_upper` | level 1 form, 1,024-bit words, four `fakeram7_64x256`, 136 um square, 20,669 cells | failed on hold: 0 DRC, setup +608.1 / +626.1 ps, hold -9.5 / -19.8 ps at the macro write data pins, 66.3 minutes, 8.5 GB |
 | `cay_route_level_route` | route level form, 512-bit words, four `fakeram7_256x256`, 128 x 204 um, 19,694 cells | failed on hold: 0 DRC, setup +548.4 / +594.7 ps, hold +22.1 / -11.5 ps at the macro write data pins, 47.4 minutes, 7.9 GB |
 | `cay_route_engine` | full, 8,320 pins on a 460 um die | not run |
+
+The PDK has only a typical Liberty view of each macro (0.7 V, 25 C), and both
+corners use it. The WC and BC slacks of `cay_route_frontend`,
+`cay_route_level_upper` and `cay_route_level_route` therefore time every path
+that starts or ends at a macro (read data out, address, enable and write data
+in, the hold at the write data pins) at typical, which misses the requirement
+of slow- and fast-corner slacks on those paths (known issues).
 
 Not yet run for the route lookup: the levels' second layout attempt (hold
 repaired with a margin), the engine's layout and the gate-level checks. The
@@ -212,7 +219,7 @@ Figures from `make test` are printed by the named test in its log under
 | Coverage of the top-level, wrappers and formal simulation tests | 90 % of lines and branches per block, every cover point | classifier 100.0 % lines and 98.9 % branches, route lookup 94.4 % lines and 100.0 % branches, every cover point hit but one excluded with its reason (`.ci/run`, revision 1.1) | `make coverage` after `make test` |
 | Mutants, classifier | every one killed, at most two waived | 27 killed, 3 proved equivalent by eqy (M04, M21, M32), none waived (`.ci/run`, revision 1.1) | `make mutants` |
 | AXI writes and reads per cycle, BREADY and RREADY high | one of each per cycle | 1.000 writes and 1.000 reads per cycle (64 of each in 64 cycles), each answered 2 cycles after acceptance | `make test`, `acl_axi_throughput` |
-| Synthesis, full size | 450 MHz at the slow corner | +487.4 ps worst slack before placement, met (revision 1.1) | `make synth` |
+| Synthesis, full size | 450 MHz at the slow corner | +487.4 ps worst slack before placement, met (revision 1.1), with the macro arcs at typical | `make synth` |
 | CI run time, 8 cores, both blocks | about half an hour | missed in the last run: 4,163 s, every step passed (lint 397 s, test 1,002 s, elab 629 s, coverage 2 s, formal 22 s, mutants 3,115 s), beside two route unit layouts of four threads each at `nice` 10. The run before, beside no other job and with 139 tests, took 1,568 s | `.ci/run` on a clean clone with an empty HOME |
 | CI run time, 2 cores | about half an hour | missed: stopped after 96 minutes in `make test` with 19 of 89 tests passed and none failed, beside layouts on the other cores; 5,645 s in the last complete run, before the shared builds | `.ci/run` under `taskset -c 0,1` |
 
@@ -250,8 +257,11 @@ layout run, with a peak of 3.4 GB:
 | Window buffer to the farthest slot register gate | +582.0 ps (write address buffer valid, through the engine's load enable) |
 | AXI inputs past the register window | no path |
 
-The named paths and the logic delay of each bank stage (every one under
-1.1 ns) are in the timing section of `doc/verification.rst`.
+The macros are timed with their only Liberty view, at the typical corner
+(0.7 V, 25 C), so the figures above are slow-corner figures for the cells but
+typical ones for the paths that start or end at a macro (known issues). The
+named paths and the logic delay of each bank stage (every one under 1.1 ns)
+are in the timing section of `doc/verification.rst`.
 
 Layout (`make pnr`). The block is far past what one layout run can take, so
 `make pnr` lays out units one at a time at the sizes of `syn/units.mk`, from
@@ -286,6 +296,14 @@ synthesizes them to the same netlists (Revision 1.1 below):
 | `cay_trie_root` | full size, 2,504 pins, 140 um square die (set by the pins), 42,233 cells, 4,701 um2 at 25 % | passed on revision 1.1: 40,911 nets routed, none unrouted, no overflow, 0 DRC after seven passes (10,185 after the first); setup +398.1 ps (WC), +910.9 ps (BC); hold +29.2 ps (WC), +21.4 ps (BC); recovery +1,143.9 ps and removal +32.4 ps (WC); 57.1 minutes (detailed routing 41 minutes), 15.9 GB | `make pnr-cay_trie_root PNR_CORES=8 PNR_DIR=build/pnr` |
 | `cay_trie_result` | 2,048 of 16,384 entries, 236 pins, 2 macros, 92 x 192 um die, 5,123 cells, 6,999 um2 at 41 % | passed on revision 1.1, with hold repaired at the 50 ps margin of `syn/units.mk`: 1,268 nets routed, none unrouted, no overflow, 0 DRC after five passes (77 after the first); setup +897.7 ps (WC), +1,341.1 ps (BC); hold +35.1 ps (WC), +23.7 ps (BC); recovery +1,619.7 ps and removal +74.7 ps (WC); 5.5 minutes beside tests and mutants, 4.1 GB. Without the margin, the first layout of release 1.0 missed hold by 28.9 ps (WC) from the slot data inputs to the macro write data pins | `make pnr-cay_trie_result PNR_CORES=8 PNR_DIR=build/pnr` |
 | `cay_resolve` | full size, 2,323 pins, 18 macros placed by `syn/macro_resolve.tcl`, 200 x 192 um die, 53,615 cells, 17,594 um2 at 47 % with the macros | passed on revision 1.1, with hold repaired at the 50 ps margin of `syn/units.mk`: 49,908 nets routed, none unrouted, no overflow, 0 DRC after seven passes (12,469 after the first); setup +470.9 ps (WC), +624.7 ps (BC); hold +63.3 ps (WC), +22.9 ps (BC); recovery +1,313.1 ps and removal +149.2 ps (WC); 47.4 minutes (detailed routing 24 minutes), 18.6 GB. Without the margin, the first layout of release 1.0 routed with 0 DRC but missed hold at BC by 5.4 ps from the counter flops to a register file's write data pins | `make pnr-cay_resolve PNR_CORES=8 PNR_DIR=build/pnr` |
+
+Both corners read the macros' typical Liberty views (0.7 V, 25 C), the only
+ones the PDK has. The WC and BC slacks of `cay_trie_stage`, `cay_trie_result`
+and `cay_resolve` therefore time every macro arc at typical. This covers the
+macro read data to flops (the trie stage's +283.0 ps at WC starts there), the
+flops to the macro address, enable and write data pins, and the hold repairs
+at the write data pins of the trie result table and the resolve. It misses
+the requirement of slow- and fast-corner slacks on those paths (known issues).
 
 Gate level, on the netlist of the `small` build (one bank of 16 rules, 64 trie
 words per stage, 256 results, no source trie, ranges or counters), from
@@ -335,7 +353,7 @@ Each check of the revision, with the command that measured it:
 | Check | Figure | Measured by |
 |-------|--------|-------------|
 | Value and care flops clocked only on field writes | 135 clock edges in `match_unit`, each for a field write to its entry, none on a RULE_VALID write or a retire copy; a copy of the tree with the 1.0 gating failed all three match tests | `make test` (`match_unit`, `match_unit_min`, `match_unit_counter_carry`) |
-| Layouts on 1.1 | `cay_tcam_bank`, `cay_port_range`, `cay_trie_result`, `cay_trie_root`, `cay_trie_stage`, `cay_key_frontend` and `cay_resolve` passed, every net routed, 0 DRC, tightest setup +283.0 ps (trie stage, WC) and tightest hold +19.4 ps (key front end, BC) (layout table above) | `make pnr-<unit> PNR_CORES=8 PNR_DIR=build/pnr`, then `python3 syn/check_pnr.py build/pnr/<unit>` |
+| Layouts on 1.1 | `cay_tcam_bank`, `cay_port_range`, `cay_trie_result`, `cay_trie_root`, `cay_trie_stage`, `cay_key_frontend` and `cay_resolve` passed, every net routed, 0 DRC, tightest setup +283.0 ps (trie stage, WC, macro arcs at typical) and tightest hold +19.4 ps (key front end, BC) (layout table above) | `make pnr-<unit> PNR_CORES=8 PNR_DIR=build/pnr`, then `python3 syn/check_pnr.py build/pnr/<unit>` |
 | Units with the same netlist as their 1.0 layout | `cay_update_engine` and `cay_reg_window`: equal cells, flops, clock gates, area and worst slack per path group. With the mask function, the register window's netlist text equals that of 1.0 once the `src` attributes (source line numbers) are removed | `make synth-unit UNIT=<unit> NPROC=2` on both trees |
 | Units mapped differently | `cay_key_frontend`, `cay_port_range`, `cay_resolve`, `cay_trie_root`, `cay_trie_stage` and `cay_trie_result`: logic equivalent to 1.0, but synthesis maps the shared slot decode to a different netlist, so each was laid out again on 1.1 (row above) | `make synth-unit UNIT=<unit> NPROC=2` on both trees, and a Yosys equivalence check run by hand (layout section of `doc/verification.rst`) |
 | Full-size synthesis | met before placement, worst slack +487.4 ps, 4,136 clock gates (table above) | `make synth NPROC=2` |
@@ -357,7 +375,8 @@ with the function.
 
 The revision carries deviations and misses, each with its reason in
 `doc/known_issues.rst`. Among them: the trie root is held in flops rather
-than SRAM, the builds that leave out one option alone are linted and
+than SRAM, the memory macros are timed with their typical views at the slow
+and fast corners, the builds that leave out one option alone are linted and
 elaborated but not simulated, the smallest build runs 43 of the 46 default
 top-level tests, the gate-level checks run on the `small` build only, the
 logic around the array's banks and the tries' stages and the top level are
