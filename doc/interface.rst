@@ -455,11 +455,13 @@ ENGINE bits:
   last key.
 * init done rises once the counters have been cleared after reset.
 * read-back valid is cleared by every CMD write with the READ opcode, also
-  one that is dropped because the FIFO is full, and set when a READ's data has
-  been captured into READBACK. When both happen in one cycle, it is cleared.
-  A READ that is discarded after a command error never sets it, so wait for
-  read-back valid or any command error bit. Read-back valid is set at most 45
-  cycles after the slot of the READ whose data is captured.
+  one that is dropped because the FIFO is full, and set when the data of the
+  last READ pushed (entered into the FIFO) has been captured into READBACK, at
+  most 45 cycles after that READ's slot. When both happen in one cycle, it is
+  cleared. A READ that is discarded after a command error, or emptied from
+  the FIFO by the clearing STATUS write, never sets it, and neither does the
+  capture of an earlier READ, so wait for read-back valid or any command error
+  bit.
 
 STATUS bits are sticky and write-one-to-clear. A hardware set wins over a
 clear in the same cycle. Bits 3:0 are command errors. While any of them is
@@ -599,6 +601,7 @@ write. Commands are accepted into the FIFO whatever the STATUS register holds.
      - one
    * - READ table, index, clear
      - Copy the entry into READBACK, zero-extended, and set read-back valid
+       if no READ was pushed after it
      - one
    * - FLIP
      - Make the next epoch current, wait for the drain, run the retire copy
