@@ -52,13 +52,12 @@ Targets and checks
    * - Layout (``make pnr``)
      - Passed by all nine units, the rule bank (8 of 128 entries), the trie
        stage (64 words) and the trie result table (2,048 of 16,384 entries)
-       at reduced sizes. Seven units were laid out on revision 1.1. The
-       update engine and the register window keep their release 1.0
-       layouts, because 1.1 synthesizes them to the same netlists. The trie
-       result table and the resolve need hold repaired at a 50 ps margin
-       (``HOLD_SLACK_MARGIN`` in ``syn/units.mk``). The whole block is not
-       laid out (see Logic in no layout run). Figures are in the
-       verification guide, section Layout.
+       at reduced sizes. Eight units were laid out on revision 1.1. The
+       update engine keeps its release 1.0 layout, because 1.1 synthesizes
+       it to the same netlist. The trie result table and the resolve need
+       hold repaired at a 50 ps margin (``HOLD_SLACK_MARGIN`` in
+       ``syn/units.mk``). The whole block is not laid out (see Logic in no
+       layout run). Figures are in the verification guide, section Layout.
    * - Trie stage at 256 words
      - Missed after three attempts on the RTL before the port change
        (``make pnr-cay_trie_stage`` with ``Words 256``). The last, on a 230 x
@@ -184,14 +183,12 @@ Targets and checks
        not rewritten under keys at the top level, and no top-level test runs
        on the macro build.
    * - Release 1.1 and the VERSION register
-     - Revision 1.1 keeps VERSION at 0x00010000, so that the register
-       window keeps the netlist of its release 1.0 layout. ``make
-       synth-unit UNIT=cay_reg_window NPROC=2`` gives netlist text equal to
-       that of release 1.0 once the ``src`` attributes are removed. A
-       release 1.1 that sets VERSION to 0x00010001 changes the register
-       window's netlist by that constant, so it needs one more layout of
-       ``cay_reg_window`` (``make pnr-cay_reg_window``) and ``make
-       gate-reset`` and ``make gate-test`` again.
+     - Revision 1.1 keeps VERSION at 0x00010000, the value of release 1.0,
+       although the read-back valid rule of the last READ pushed changes
+       what the host sees. A release 1.1 that sets VERSION to 0x00010001
+       changes the register window's netlist by that constant, so it needs
+       one more layout of ``cay_reg_window`` (``make pnr-cay_reg_window``)
+       and ``make gate-reset`` and ``make gate-test`` again.
    * - Assertion labels of the wrappers and the FIFO
      - The assertions and cover points of the SRAM, clock gate, delay line
        and FIFO wrappers lack the ``_A`` and ``_C`` suffixes that the other

@@ -2151,16 +2151,16 @@ reports before being run again.
 The table gives the layout of each unit's revision 1.1 netlist. Slacks are
 in ps (setup and hold at WC / BC) from the routed design. Cells are counted
 after detailed placement. Run times are wall times on a shared machine.
-Seven units were laid out on revision 1.1 with ``make pnr-<unit>
+Eight units were laid out on revision 1.1 with ``make pnr-<unit>
 PNR_CORES=8 PNR_DIR=build/pnr``, one layout at a time with 8 threads, and
 ``python3 syn/check_pnr.py build/pnr/<unit>`` printed PASS for each. The
 range encoder and the trie result table ran beside tests and mutants, and
 the rule bank beside tests and synthesis. The trie root, the trie stage, the
-key front end and the resolve ran while synthesis, gate-level builds and
-test builds ran beside them at ``nice`` 10. The update engine and the
-register window keep their release 1.0 layouts, because revision 1.1
-synthesizes them to the same netlists (see below). Their build folders
-passed ``syn/check_pnr.py`` again after the runs.
+key front end, the resolve and the register window ran while synthesis,
+gate-level builds and test builds ran beside them at ``nice`` 10. The update
+engine keeps its release 1.0 layout, because revision 1.1 synthesizes it to
+the same netlist (see below). Its build folder passed ``syn/check_pnr.py``
+again after the runs.
 
 Linux gives each login session its own scheduler group (autogroup) and shares
 the cores between groups before ``nice`` counts. A layout started from one
@@ -2209,14 +2209,15 @@ cores. On release 1.0, the first detailed routing pass of the trie root took
        routed, passed on revision 1.1
      - 14.8 min with 8 threads (detailed routing 8 min), 7.4 GB
    * - ``cay_reg_window``
-     - full, registered AXI channels, 81 x 81 um (48 %)
-     - 22,610
-     - 983.4 / 1,438.2
-     - 52.2 / 34.3
+     - full, registered AXI channels, 82 x 82 um (48 %)
+     - 22,758
+     - 964.4 / 1,342.8
+     - 49.6 / 41.5
      - 0
-     - 0 violations after four passes (5,607 after the first), 22,504 nets
-       routed, passed on release 1.0
-     - 72 min with 8 threads, 8.3 GB
+     - 0 violations after five passes (5,258 after the first), 22,655 nets
+       routed, passed on revision 1.1
+     - 17.3 min with 8 threads (detailed routing 10 min) beside the
+       gate-level synthesis, 8.2 GB
    * - ``cay_trie_root``
      - full, 140 x 140 um (25 %, set by 2,504 pins)
      - 42,233
@@ -2306,11 +2307,10 @@ revision 1.1, and its new layout is the one in the table above.
      - 1,752.7, 1,398.4, 1,436.8 / the same
      - Same netlist statistics and slacks, so the release 1.0 layout stands
    * - ``cay_reg_window``
-     - 20,324 / 20,324
-     - 1,458.9, 1,260.7, 1,476.0 / the same
-     - Netlist text equal to that of 1.0 once the ``src`` attributes
-       (source line numbers) are removed, with the mask function in place,
-       so the release 1.0 layout stands
+     - 20,324 / not measured
+     - 1,458.9, 1,260.7, 1,476.0 / not measured
+     - The read-back valid rule of revision 1.1 adds the READ counts, so the
+       unit was laid out again on 1.1 (table above)
    * - ``cay_tcam_bank`` (8 entries)
      - 15,032 / 15,032
      - 720.9, 545.7, 1,494.5 / the same
@@ -2426,14 +2426,9 @@ their logic function, which the Liberty files give directly. The X behaviour
 of the vendor models is checked by ``make gate-reset``. ``GATE_TB_LIST`` names
 another testbench file list when needed.
 
-The figures below are from revision 1.1. Every step ran at ``nice`` 10 beside
-a layout run with eight threads, so wall times exceed CPU times by far.
-``make gate-reset`` first failed on 1.1 because Icarus could not parse the
-struct pattern with member names that built the command error mask. The mask
-is now built by a package function, and the figures of ``make gate-reset``
-are from that tree. ``make gate-test`` ran on the tree before the change. The
-two small netlists are the same once the ``src`` attributes (source line
-numbers) are removed.
+The figures below are from revision 1.1 with the read-back valid rule of
+the last READ pushed. Every step ran at ``nice`` 10, the synthesis and the
+Icarus steps beside the layout of the register window with eight threads.
 
 .. list-table:: Gate-level netlist of the ``small`` build
    :header-rows: 1
@@ -2442,29 +2437,29 @@ numbers) are removed.
      - Value
      - Measured by
    * - Cells
-     - 344,820, of which 35,395 flops, 39 clock gate latches (16 of them
+     - 345,118, of which 35,411 flops, 39 clock gate latches (16 of them
        the field gates of the 16 rules), 60 ``fakeram7_64x256`` macros (four
        per trie stage) and 4 ``fakeram7_2048x39`` macros
      - ``make gate-reset`` (synthesis report)
    * - Synthesis
-     - 334 s
+     - 220 s
      - ``make gate-reset``
    * - Functional netlist (Yosys)
-     - 52 s, 1.8 GB
+     - 173 s, 53 s CPU, 1.8 GB
      - ``make gate-test``
    * - Verilator
-     - 2,905 s, 1,357 s CPU, 5.7 GB
+     - 1,126 s, 1,048 s CPU, 5.7 GB
      - ``make gate-test``
    * - C++ compile, two jobs at ``-O0``
-     - 287 s, 408 s CPU, 4.1 GB
+     - 217 s, 431 s CPU, 4.3 GB
      - ``make gate-test``
    * - ``small_classify``
-     - passed at the seed of ``acl_small_classify`` in 19 s (19 s CPU):
+     - passed at the seed of ``acl_small_classify`` in 18 s (18 s CPU):
        3,008 results with 1,792 hits and no mismatch, 7 of them checked at
        exactly 44 cycles
      - ``make gate-test``
    * - Icarus build and run
-     - 134 s and 373 s, 3.6 GB
+     - 113 s and 180 s, 3.6 GB
      - ``make gate-reset``
    * - Reset from X
      - passed: every control output known in reset and after it, and

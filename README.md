@@ -277,19 +277,19 @@ more edge (layout section of `doc/verification.rst`). The logic that the rule
 array and the label tries hold around their child units (slot register
 copies, key assembly, rule valid read select, read-back merge) and the top
 level are in no layout run and are timed only by `make synth`. All nine
-units passed. Seven were laid out on revision 1.1 with `make pnr-<unit>
+units passed. Eight were laid out on revision 1.1 with `make pnr-<unit>
 PNR_CORES=8 PNR_DIR=build/pnr`, one layout at a time with 8 threads, and
 `python3 syn/check_pnr.py build/pnr/<unit>` printed PASS for each.
-Synthesis, gate-level builds and test builds ran beside the last four (trie
-root, trie stage, key front end and resolve) at nice 10. The update engine
-and the register window keep their release 1.0 layouts, because revision 1.1
-synthesizes them to the same netlists (Revision 1.1 below):
+Synthesis, gate-level builds and test builds ran beside the trie root, trie
+stage, key front end, resolve and register window at nice 10. The update
+engine keeps its release 1.0 layout, because revision 1.1 synthesizes it to
+the same netlist (Revision 1.1 below):
 
 | Unit | Size | Result | Measured by |
 |------|------|--------|-------------|
 | `cay_tcam_bank` | 8 of 128 entries, 553 pins, 74 um square die, 15,877 cells, 2,496 um2 at 48 % | passed on revision 1.1: 15,346 nets routed, none unrouted, no overflow, 0 DRC after seven passes (6,871 after the first); setup +530.7 ps (WC), +587.9 ps (BC); hold +39.1 ps (WC), +39.7 ps (BC); recovery +1,631.0 ps and removal +36.3 ps (WC); 88.5 minutes with 8 threads (detailed routing 65 minutes) on a machine shared with tests, synthesis and other jobs, 7.1 GB | `make pnr-cay_tcam_bank PNR_CORES=8 PNR_DIR=build/pnr` |
 | `cay_trie_stage` | 64 words, 2,601 pins, 4 macros, 144 um square die, 17,034 cells, 7,844 um2 at 39 % | passed on revision 1.1: 16,203 nets routed, none unrouted, no overflow, 0 DRC after five passes (4,586 after the first); setup +283.0 ps (WC), +1,092.2 ps (BC); hold +36.2 ps (WC), +21.0 ps (BC); recovery +1,621.0 ps and removal +41.2 ps (WC); 23.1 minutes (detailed routing 14 minutes), 10.4 GB | `make pnr-cay_trie_stage PNR_CORES=8 PNR_DIR=build/pnr` |
-| `cay_reg_window` | full size with the registered AXI channels, 1,213 pins, 22,610 cells, 3,033 um2 at 48 % | passed on release 1.0, whose netlist 1.1 keeps: 22,504 nets routed, none unrouted, no overflow, 0 DRC; setup +983.4 ps (WC), +1,438.2 ps (BC); hold +52.2 ps (WC), +34.3 ps (BC); recovery +1,186.4 ps and removal +33.3 ps (WC); 72 minutes, 8.3 GB | `make pnr-cay_reg_window PNR_CORES=8` |
+| `cay_reg_window` | full size with the registered AXI channels, 1,213 pins, 22,758 cells, 3,047 um2 at 48 % | passed on revision 1.1: 22,655 nets routed, none unrouted, no overflow, 0 DRC; setup +964.4 ps (WC), +1,342.8 ps (BC); hold +49.6 ps (WC), +41.5 ps (BC); recovery +1,181.7 ps and removal +58.3 ps (WC); 17.3 minutes with 8 threads beside the gate-level synthesis, 8.2 GB | `make pnr-cay_reg_window PNR_CORES=8 PNR_DIR=build/pnr` |
 | `cay_port_range` | full size, 147 pins, 11,686 cells, 1,364 um2 at 48 % | passed on revision 1.1: 11,115 nets routed, none unrouted, no overflow, 0 DRC; setup +618.3 ps (WC), +637.9 ps (BC); hold +32.8 ps (WC), +30.4 ps (BC); recovery +1,185.3 ps and removal +60.5 ps (WC); 14.8 minutes with 8 threads beside tests and mutants, 7.4 GB | `make pnr-cay_port_range PNR_CORES=8 PNR_DIR=build/pnr` |
 | `cay_key_frontend` | full size, 875 pins, 8,586 um2 die, 30,172 cells, 4,140 um2 at 51 % | passed on revision 1.1: 29,125 nets routed, none unrouted, no overflow, 0 DRC after four passes (7,252 after the first); setup +630.8 ps (WC), +644.7 ps (BC); hold +25.9 ps (WC), +19.4 ps (BC); recovery +1,100.6 ps and removal +25.0 ps (WC); 22.6 minutes (detailed routing 12 minutes), 10.1 GB | `make pnr-cay_key_frontend PNR_CORES=8 PNR_DIR=build/pnr` |
 | `cay_update_engine` | full size, 1,125 pins, 68 um die (set by the pins), 8,481 cells, 956 um2 at 22 % | passed on release 1.0, whose netlist 1.1 keeps: 7,745 nets routed, none unrouted, no overflow, 0 DRC; setup +853.5 ps (WC), +1,125.2 ps (BC); hold +50.1 ps (WC), +46.9 ps (BC); recovery +1,241.9 ps and removal +39.4 ps (WC); 25 minutes, 5.0 GB | `make pnr-cay_update_engine PNR_CORES=8` |
@@ -312,9 +312,9 @@ revision 1.1. The method is in the gate-level section of
 
 | Check | Result | Measured by |
 |-------|--------|-------------|
-| Synthesis | 344,820 cells, of which 35,395 flops, 39 clock gate latches, 60 `fakeram7_64x256` and 4 `fakeram7_2048x39` macros, 334 s at nice 10 beside a layout run | `make gate-reset` |
+| Synthesis | 345,118 cells, of which 35,411 flops, 39 clock gate latches, 60 `fakeram7_64x256` and 4 `fakeram7_2048x39` macros, 220 s at nice 10 beside a layout run | `make gate-reset` |
 | Reset from X in Icarus with the ASAP7 cell models | passed: every control output known in reset and in the 400 cycles after it, `key_ready_o` rising 2 cycles after reset | `make gate-reset` |
-| `small_classify` under Verilator, each cell replaced by its Liberty function | passed: 3,008 results with 1,792 hits and no mismatch, 7 of them checked at exactly 44 cycles, in 19 s after a build of 54 minutes at nice 10 beside layout runs | `make gate-test` |
+| `small_classify` under Verilator, each cell replaced by its Liberty function | passed: 3,008 results with 1,792 hits and no mismatch, 7 of them checked at exactly 44 cycles, in 18 s after a build of 22 minutes (19 minutes of Verilator, 4 minutes of C++) at nice 10 | `make gate-test` |
 
 ## Revision 1.1
 
