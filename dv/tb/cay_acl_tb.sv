@@ -146,6 +146,7 @@ module cay_acl_tb
   `include "cay_acl_tb_tests_small.svh"
   `include "cay_acl_tb_tests_spec.svh"
   `include "cay_acl_tb_tests_trie_slot.svh"
+  `include "cay_acl_tb_tests_readback.svh"
 
   // Reset, held for a few cycles and released after a clock edge
   task automatic apply_reset(int unsigned hold = 5);
@@ -183,7 +184,8 @@ module cay_acl_tb
          ));
     tb_init();
     apply_reset();
-    run_named_test(test_name);
+    if (test_name.substr(0, 8) == "readback_") run_readback_test(test_name);
+    else run_named_test(test_name);
     finish_test();
   end
 

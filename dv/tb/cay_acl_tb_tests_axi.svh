@@ -171,89 +171,118 @@
     logic [31:0] engine;
     logic [31:0] value;
     logic [1:0] resp;
-    logic [1:0] read_resp;
-    int unsigned id;
-    int unsigned regime;
-    int unsigned last_regime = 0;
-    int unsigned meets = 0;
-    int unsigned meet_offset = 0;
-    int unsigned seen[3] = '{0, 0, 0};
+    int unsigned watch = 2 * SlotHoldCycles + 60;
+    int unsigned first_id;
+    int unsigned second_id;
     int unsigned capture_delay;
+    int unsigned meet_offset;
+    int unsigned meets = 0;
+    int unsigned meet_seen = 0;
+    int unsigned regime;
+    int unsigned seen[3] = '{0, 0, 0};
     longint unsigned edge_at;
+    longint unsigned capture;
+    longint unsigned push;
+    longint unsigned rise;
     bit valid_beside;
-    bit valid_later;
+    bit last_beside = 1'b0;
+    string what;
 
     saved = axi_knobs_off();
     wait_ready();
     table_write(TableDefaultAction, 0, StagingBits'(action), ActionImageBits);
     wait_engine_idle();
 
-    // Time one READ's capture by polling ENGINE
-    edge_at = cycle + 3;
-    write_at(edge_at, RegCmd, read_word, id);
-    do reg_read(RegEngine, engine);
-    while (!engine[EngineReadback] && cycle - edge_at < 1000);
-    check(engine[EngineReadback], "read-back valid never set after a READ");
-    capture_delay = int'(read_taken_cycle - edge_at);
-    note($sformatf("read-back valid seen %0d cycles after the READ was written", capture_delay));
+    // Time a lone READ's capture with ENGINE read in every cycle
+    edge_at = cycle + 4;
+    first_id = axi_push_at(edge_at, RegCmd, read_word);
+    watch_engine(edge_at + 1, watch);
+    rise = first_valid(edge_at + 2, edge_at + watch);
+    check(rise != 0, "read-back valid never set after a lone READ");
+    if (rise == 0) begin
+      axi_knobs_restore(saved);
+      return;
+    end
+    capture_delay = int'(rise - 1 - edge_at);
+    meet_offset = capture_delay - 1;
+    note($sformatf({"lone READ accepted in cycle c is captured in cycle c+%0d, so a READ ",
+                    "accepted %0d cycles behind it meets the capture"}, capture_delay, meet_offset));
 
     note($sformatf("second READ pushed 1 to %0d cycles after the first", capture_delay + 8));
     for (int unsigned offset = 1; offset <= capture_delay + 8; offset++) begin
       wait_engine_idle();
       wait_reads_idle();
+      what = $sformatf("offset %0d", offset);
 
-      // Push the first READ, then the second beside a read of ENGINE
-      edge_at = cycle + 3;
-      id = axi_push_at(edge_at, RegCmd, read_word);
-      write_beside_read(edge_at + offset, RegCmd, read_word, RegEngine, resp, engine, read_resp);
-      check(write_taken_cycle[id] == edge_at,
-            $sformatf("offset %0d: first READ taken in cycle %0d, meant for %0d", offset,
-                      write_taken_cycle[id], edge_at));
-      check(resp == RespOkay && read_resp == RespOkay,
-            $sformatf("offset %0d: READ push answered %0d, ENGINE read %0d", offset, resp, read_resp));
-      valid_beside = engine[EngineReadback];
+      // Push both READs and read ENGINE in every cycle, also beside the second push
+      edge_at = cycle + 4;
+      first_id = axi_push_at(edge_at, RegCmd, read_word);
+      second_id = axi_push_at(edge_at + offset, RegCmd, read_word);
+      watch_engine(edge_at + 1, offset + watch);
+      wait_write(second_id, resp);
+      check(write_taken_cycle[first_id] == edge_at
+            && write_taken_cycle[second_id] == edge_at + offset,
+            $sformatf("%s: READs taken in cycles %0d and %0d, meant for %0d and %0d", what,
+                      write_taken_cycle[first_id], write_taken_cycle[second_id], edge_at,
+                      edge_at + offset));
+      check(resp == RespOkay, $sformatf("%s: second READ answered %0d", what, resp));
+      capture = edge_at + capture_delay;
+      push = edge_at + offset + 1;
+      valid_beside = engine_valid_at[push];
 
-      // Read ENGINE once the first capture is certain and the second is not yet due
-      while (cycle < edge_at + capture_delay) @(posedge clk);
-      reg_read(RegEngine, engine);
-      valid_later = engine[EngineReadback];
+      // Sort by the lone timing: pushed before the capture, in its cycle, or after it
+      regime = push < capture ? 0 : (push == capture ? 1 : 2);
+      seen[regime]++;
+      if (valid_beside && !last_beside) begin
+        meets++;
+        meet_seen = offset - 1;
+      end else if (!valid_beside && last_beside)
+        fail($sformatf("%s: read-back valid clear beside the push, set at a shorter offset", what));
+      last_beside = valid_beside;
 
-      // Sort the outcome: capture behind the push, in its cycle, or ahead of it
-      if (valid_beside && valid_later) begin
-        fail($sformatf("offset %0d: read-back valid still set after a READ was pushed", offset));
+      // Only the first capture ahead of the push may set read-back valid
+      if (regime == 2) begin
+        void'(valid_span(edge_at, edge_at + 2, capture, 1'b0, what));
+        void'(valid_span(edge_at, capture + 1, push, 1'b1, what));
+      end else void'(valid_span(edge_at, edge_at + 2, push, 1'b0, what));
+
+      // Keep read-back valid clear from the push to the second READ's own capture
+      rise = first_valid(push + 1, edge_at + offset + watch);
+      if (rise == 0) begin
+        fail($sformatf("%s: read-back valid never set for the second READ", what));
         continue;
       end
-      regime = valid_beside ? 2 : (valid_later ? 0 : 1);
-      seen[regime]++;
-      if (regime == 1) begin
-        meets++;
-        meet_offset = offset;
-      end
-      if (regime < last_regime)
-        fail($sformatf("offset %0d: outcome %0d after outcome %0d at a shorter offset", offset,
-                       regime, last_regime));
-      last_regime = regime;
+      if (regime < 2)
+        check(rise - 1 >= capture + SlotHoldCycles,
+              $sformatf({"%s: read-back valid set in cycle c+%0d, before the second READ could ",
+                         "be captured (the first capture is in c+%0d, the engine holds a slot ",
+                         "%0d cycles)"},
+                        what, rise - 1 - edge_at, capture_delay, SlotHoldCycles));
+      void'(valid_span(edge_at, rise, edge_at + offset + watch, 1'b1, what));
 
       // Let the second READ finish and check its data
       wait_engine_idle();
       reg_read(RegEngine, engine);
-      check(engine[EngineReadback], $sformatf("offset %0d: read-back valid clear after both READs",
-                                              offset));
+      check(engine[EngineReadback], $sformatf("%s: read-back valid clear after both READs", what));
       if (offset % 16 == 0) begin
         reg_read(RegReadbackBase, value);
-        check(value == action[31:0], $sformatf("offset %0d: READBACK 0 0x%08h", offset, value));
+        check(value == action[31:0], $sformatf("%s: READBACK 0 0x%08h", what, value));
         reg_read(RegReadbackBase + 12'd4, value);
-        check(value == action[63:32], $sformatf("offset %0d: READBACK 1 0x%08h", offset, value));
+        check(value == action[63:32], $sformatf("%s: READBACK 1 0x%08h", what, value));
       end
     end
-    note($sformatf("offsets with the capture after the push %0d, in its cycle %0d, before it %0d",
+    note($sformatf("offsets with the push before the capture %0d, in its cycle %0d, after it %0d",
                    seen[0], seen[1], seen[2]));
     check(seen[0] > 0 && seen[2] > 0, "the sweep did not cross the first READ's capture");
-    check(meets == 1, $sformatf("%0d offsets pushed the READ in the capture cycle, expected one",
-                                meets));
+    check(meets == 1,
+          $sformatf("read-back valid beside the push turned from clear to set at %0d offsets, expected one",
+                    meets));
+    check(seen[1] == 1 && meet_seen == meet_offset,
+          $sformatf({"the last push beside a clear read-back valid was at offset %0d, the lone ",
+                     "capture gives %0d"}, meet_seen, meet_offset));
     if (meets == 1)
       note($sformatf("READ pushed %0d cycles after its predecessor met the capture, read-back valid clear",
-                     meet_offset));
+                     meet_seen));
     axi_knobs_restore(saved);
   endtask
 
