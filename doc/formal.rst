@@ -102,7 +102,10 @@ assertions still run in every simulation.
      - abc pdr
      - Unbounded
      - Full size, 64-entry command FIFO
-     - PASS, 46 s (8 s)
+     - PASS, 9 s (9 s), run alone
+
+The ``cay_window`` figure comes from a run of that proof alone, with ``sby``
+into its own folder on a lightly loaded machine.
 
 Command FIFO
 ------------
@@ -305,13 +308,43 @@ and the flushes, and it drops a CMD or DATA write that executes while the
 count is 64. The wrapper reads ``status_q``, ``irq_enable_q`` and
 ``fifo_count`` inside the window.
 
+The wrapper also holds the read-back valid rule of the interface
+specification. It follows every READ that a CMD write pushes into the FIFO
+until the READ is resolved, in three places: the READs in the FIFO (zero after
+a flush), the READ that the engine took in the last cycle, and the READs
+started and not yet captured. A READ that the engine takes starts in the next
+cycle unless an error input is high in that cycle. The last READ pushed is
+lost when a flush empties a FIFO that holds a READ, or when the engine rejects
+a READ with no READ behind it in the FIFO. A capture (the cycle after
+``rd_valid_i``) is the last READ's when no READ is open and the last READ was
+not lost. The model's read-back valid is cleared by every executing CMD write
+of READ, dropped ones included, and otherwise set by such a capture. The
+wrapper compares it with ``readback_valid_q`` and with bit 4 of every ENGINE
+read. It reads the window's own READ counters (``reads_queued_q``,
+``read_popped_q``, ``reads_issued_q``) and lost flag (``read_lost_q``) only in
+helper properties.
+
 The wrapper assumes that ``init_done_i`` is low while ``rst_ni`` is low and,
 once high, stays high until the next reset. Both hold at the top level because
 init done comes from a reset flop that is only ever set. The window opens one
 cycle after init done, together with the registered key ready, so the second
 assumption is needed for the window to stay closed whenever init done is low.
-The AXI inputs, the engine's pops and the status sets are free, and the master
-is not assumed to hold a request until it is taken.
+Two more assumptions state what the update engine does:
+
+* A READ that the engine takes while ``halt_o`` or any error input is high
+  starts nothing, so an error input is high in the next cycle. The engine
+  counts its own errors of the last cycle as a halt, because STATUS shows them
+  a cycle later (``HaltedReadRejected_M``).
+* ``rd_valid_i`` is high only while a READ is started and not yet captured
+  (``ReturnNeedsRead_M``).
+
+Without the first, the proof fails on ``LostEarlyUnderHalt_P``, because the
+window marks the last READ lost as soon as any READ is rejected and relies on
+the halt to lose every READ behind it. The AXI inputs, the engine's pops and
+the status sets are otherwise free, and the master is not assumed to hold a
+request until it is taken. The engine never pops in a flush cycle and reports
+an error only in the cycle after a pop, but the proof needs neither rule, so
+the pops and errors stay free of them.
 
 .. list-table::
    :header-rows: 1
@@ -340,6 +373,20 @@ is not assumed to hold a request until it is taken.
    * - ``ReadStatusValue_P``
      - A read of STATUS returns STATUS as it was at the start of the read's
        execute cycle, in the checked read bits
+   * - ``ReadEngineValue_P``
+     - A read of ENGINE returns the epoch, busy (an entry in the FIFO or the
+       engine busy), drain pending, init done and the model's read-back valid
+       as they were at the start of the read's execute cycle
+   * - ``ReadbackValidRule_P``
+     - Read-back valid equals the model's in every cycle, so it rises exactly
+       for the capture of the last READ pushed, never for a lost READ or an
+       earlier READ, and a READ write in the capture cycle leaves it clear
+   * - ``ReadsQueuedMatch_P``, ``ReadPoppedMatch_P``, ``ReadsIssuedMatch_P``
+     - The window's counts of READs in the FIFO, taken in the last cycle and
+       started equal the model's
+   * - ``LostEarlyUnderHalt_P``
+     - The window's lost flag is set while the model's is clear only under
+       halt with a READ still in the FIFO or taken in the last cycle
    * - ``FifoCountMatches_P``
      - The command FIFO count that FIFO_FREE reports equals the model's count
    * - ``FlushOnErrorClear_P``
@@ -378,7 +425,15 @@ The proof leaves out the read data of the other registers and the FIFO
 contents, which the top-level tests check.
 
 ``FifoCountMatches_P`` is kept in the proof as well as in simulation, because
-with it pdr closes the drop properties in seconds instead of minutes.
+with it pdr closes the drop properties in seconds instead of minutes. The
+three READ count matches and ``LostEarlyUnderHalt_P`` serve the same purpose
+for ``ReadbackValidRule_P``.
+
+The proof fails on a copy of the window that sets read-back valid on every
+capture. pdr returns a counterexample of 10 steps: two READs are pushed in
+consecutive cycles, the engine starts the first and takes the second, and the
+first READ's data returns while the second is still open. The second READ is
+then rejected, so read-back valid must stay clear, and the copy sets it.
 
 Before the proof, the same SymbiYosys run elaborates ``cay_reg_window`` on its
 own and makes two structural checks. The first fails if any AXI input reaches
@@ -400,14 +455,19 @@ FIFO, credits exhausted, a slot, a flip, a retire, a FLIP held behind a slot
 for 44 cycles, a set meeting a clear, an interrupt, AW and W taken in
 different cycles, a write and a read held back by two waiting responses, a
 full channel buffer, and a stalled buffer entry. The window's stimulus holds
-each AXI request until it is taken. The channel buffer runs at a width of 8
+each AXI request until it is taken. One write value in three carries the READ
+opcode, and command errors are rare in every other phase of 500 cycles, so
+that READs start and return their data. A READ taken under halt or in an
+error cycle gets an error in the next cycle, and read-back data returns only
+for a READ started. The test also fails if read-back valid is never set by the
+last READ's capture, if no capture comes while a READ is open, or if the last
+READ is never lost. The channel buffer runs at a width of 8
 bits with random enable, valid and ready, and its requests are not held,
 because the buffer does not need it.
 
-In the last run (``python3 dv/run_tests.py formal_sim --jobs 1``, the
+In the last run (``python3 dv/run_tests.py --jobs 3 formal_sim``, the
 runner of ``make test``, at the test's fixed seed), ``formal_sim`` passed in
-157 s on the same busy machine, of which 153 s was the build. It printed these
-counts:
+0.1 s after a build of 13 s. It printed these counts:
 
 .. list-table::
    :header-rows: 1
@@ -415,33 +475,39 @@ counts:
    * - Event
      - Count
    * - Marked pops
-     - 454
+     - 458
    * - Flushes of a non-empty FIFO
-     - 115
+     - 120
    * - Cycles with all 64 credits out
-     - 2,607
+     - 2,347
    * - Slot requests
-     - 93
+     - 95
    * - Flips taken
      - 38
    * - Retires
      - 38
    * - FLIPs held behind a slot for 44 cycles
-     - 2
+     - 6
    * - Cycles with a set meeting a clear
-     - 217
+     - 155
    * - Cycles with ``irq_o`` high
-     - 4,114
+     - 3,230
    * - Cycles with AW and W taken apart
-     - 2,426
+     - 2,306
    * - Cycles with a write held back
-     - 337
+     - 375
    * - Cycles with a read held back
-     - 587
+     - 517
    * - Cycles with the channel buffer full
-     - 1,111
+     - 1,161
    * - Cycles with a buffer entry stalled
-     - 1,755
+     - 1,790
+   * - Read-back valid set by the last READ's capture
+     - 22
+   * - Captures while a READ is open
+     - 7
+   * - Last READs lost
+     - 108
 
 Note that Verilator 5.052 does not report a failure of a property whose
 antecedent spans several cycles and whose consequent is an ``||`` (for example

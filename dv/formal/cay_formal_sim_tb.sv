@@ -11,6 +11,7 @@ module cay_formal_sim_tb;
   localparam int unsigned ReturnBound = 8;
   localparam int unsigned ReportEvery = 1000;
   localparam int unsigned ResetCycles = 1;
+  localparam int unsigned WindowPhase = 500;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -131,6 +132,8 @@ module cay_formal_sim_tb;
   logic        err_range;
   logic        err_discarded;
   logic        epoch_fault;
+  logic        window_rd_valid;
+  logic [31:0] window_rd_data;
 
   cay_window_props u_window_props (
       .clk_i          (clk),
@@ -157,8 +160,8 @@ module cay_formal_sim_tb;
       .epoch_fault_i  (epoch_fault),
       .lookup_i       (1'b0),
       .lookup_banks_i ('0),
-      .rd_valid_i     (1'b0),
-      .rd_data_i      ('0)
+      .rd_valid_i     (window_rd_valid),
+      .rd_data_i      (ReadBits'(window_rd_data))
   );
 
   // Note a command taken at the last edge
@@ -194,6 +197,9 @@ module cay_formal_sim_tb;
   int unsigned reads_held = 0;
   int unsigned buffer_full = 0;
   int unsigned buffer_stalls = 0;
+  int unsigned readback_sets = 0;
+  int unsigned captures_not_last = 0;
+  int unsigned last_reads_lost = 0;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -212,6 +218,11 @@ module cay_formal_sim_tb;
       reads_held <= reads_held + 32'(u_window_props.read_held);
       buffer_full <= buffer_full + 32'(u_buffer_props.count_q == 2'd2);
       buffer_stalls <= buffer_stalls + 32'(u_buffer_props.stalled_q);
+      readback_sets <= readback_sets + 32'(u_window_props.last_read_captured
+                                          && !u_window_props.read_write);
+      captures_not_last <= captures_not_last + 32'(u_window_props.capture_q
+                                                  && u_window_props.reads_open);
+      last_reads_lost <= last_reads_lost + 32'(u_window_props.last_read_lost);
     end
   end
 
@@ -301,9 +312,14 @@ module cay_formal_sim_tb;
     buffer_ready  = one_in(2);
   endtask
 
-  // Drive the register window, holding each request until it is taken and AW and W apart
+  // Drive the register window, holding each request until it is taken and AW and W apart. Every
+  // other phase keeps command errors rare, so that READs start and return their data.
   task automatic drive_window();
     logic [11:0] addresses[6] = '{12'h010, 12'h010, 12'h014, 12'h01C, 12'h100, 12'h00C};
+    logic calm;
+    int unsigned error_odds;
+    calm = ((cycle / WindowPhase) % 2) == 1;
+    error_odds = calm ? 80 : 6;
     if (!awvalid || address_taken) begin
       awvalid = one_in(2);
       awaddr  = addresses[$urandom%6];
@@ -311,6 +327,7 @@ module cay_formal_sim_tb;
     if (!wvalid || value_taken) begin
       wvalid = one_in(2);
       wdata  = $urandom;
+      if (one_in(3)) wdata[OpcodeWidth-1:0] = OpRead;
     end
     if (!arvalid || read_taken) begin
       arvalid = one_in(2);
@@ -319,10 +336,15 @@ module cay_formal_sim_tb;
     bready = !one_in(3);
     rready = !one_in(3);
     window_cmd_ready = u_window_props.cmd_valid && one_in(2);
-    err_invalid = one_in(6);
-    err_range = one_in(6);
-    err_discarded = one_in(6);
+    err_invalid = one_in(error_odds);
+    err_range = one_in(error_odds);
+    err_discarded = one_in(error_odds);
     epoch_fault = one_in(6);
+
+    // Reject a READ taken under halt, and return data only for a READ started
+    if (u_window_props.halted_read_q && !(err_invalid || err_range)) err_discarded = 1'b1;
+    window_rd_valid = (u_window_props.reads_started_q != '0) && one_in(4);
+    window_rd_data  = $urandom;
   endtask
 
   // Hold every input quiet
@@ -339,6 +361,8 @@ module cay_formal_sim_tb;
     {awvalid, wvalid, bready, arvalid, rready, window_cmd_ready} = '0;
     {awaddr, araddr, wdata} = '0;
     {err_invalid, err_range, err_discarded, epoch_fault} = '0;
+    window_rd_valid = 1'b0;
+    window_rd_data = '0;
     {buffer_enable, buffer_valid, buffer_ready} = '0;
     buffer_data = '0;
   endtask
@@ -393,10 +417,13 @@ module cay_formal_sim_tb;
              writes_held, reads_held);
     $display("formal_sim: channel buffer full %0d, entries stalled %0d", buffer_full,
              buffer_stalls);
+    $display("formal_sim: read-back valid set %0d, captures not last %0d, last READs lost %0d",
+             readback_sets, captures_not_last, last_reads_lost);
     if ((mark_pops == 0) || (flushes == 0) || (credits_exhausted == 0) || (slots == 0)
         || (flips == 0) || (retires == 0) || (long_flip_waits == 0) || (set_meets_clear == 0)
         || (irqs == 0) || (writes_split == 0) || (writes_held == 0) || (reads_held == 0)
-        || (buffer_full == 0) || (buffer_stalls == 0)) begin
+        || (buffer_full == 0) || (buffer_stalls == 0) || (readback_sets == 0)
+        || (captures_not_last == 0) || (last_reads_lost == 0)) begin
       $display("TEST FAILED: a property was never exercised");
     end else begin
       $display("TEST PASSED");

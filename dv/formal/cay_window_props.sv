@@ -31,6 +31,7 @@ module cay_window_props
     input logic [    ReadBits-1:0] rd_data_i
 );
 
+  localparam logic [11:0] AddrEngine = 12'h00C;
   localparam logic [11:0] AddrStatus = 12'h010;
   localparam logic [11:0] AddrIrqEnable = 12'h014;
   localparam logic [11:0] AddrCmd = 12'h01C;
@@ -39,13 +40,18 @@ module cay_window_props
   localparam logic [1:0] RespSlverr = 2'b10;
   localparam logic [1:0] Full = 2'd2;
   localparam int unsigned FifoCountWidth = $clog2(CmdFifoDepth + 1);
+  localparam int unsigned ReadCountWidth = $clog2(CmdFifoDepth + 1);
+  localparam int unsigned EngineWidth = 5;
 
   // Model entries: write class, write value, write response, read class, read response
-  localparam int unsigned QueueWidth = 2 + StatusWidth;
+  localparam int unsigned QueueWidth = 3 + StatusWidth;
   localparam int unsigned ClassStatus = 0;
   localparam int unsigned ClassIrqEnable = 1;
   localparam int unsigned ClassCommand = 2;
   localparam int unsigned ClassError = 3;
+  localparam int unsigned ClassCmdRegister = 4;
+  localparam int unsigned ClassEngine = 5;
+  localparam int unsigned ReplyEngine = StatusWidth + 2;
   localparam int unsigned ReplyError = StatusWidth + 1;
   localparam int unsigned ReplyStatus = StatusWidth;
 
@@ -143,6 +149,7 @@ module cay_window_props
     result[ClassIrqEnable] = (addr == AddrIrqEnable);
     result[ClassCommand] = (addr == AddrCmd) || word_page(addr, 4'h1);
     result[ClassError] = !(result[ClassStatus] || result[ClassIrqEnable] || result[ClassCommand]);
+    result[ClassCmdRegister] = (addr == AddrCmd);
     return result;
   endfunction
 
@@ -150,6 +157,7 @@ module cay_window_props
     logic [QueueWidth-1:0] result;
     result = '0;
     result[ClassStatus] = (addr == AddrStatus);
+    result[ClassEngine] = (addr == AddrEngine);
     result[ClassError] = !(((addr[1:0] == 2'b00) && (addr <= AddrLastRegister)) ||
                            word_page(addr, 4'h1) || word_page(addr, 4'h2));
     return result;
@@ -229,6 +237,82 @@ module cay_window_props
   assign set_meets_clear = hardware_set & clear_bits;
   assign set_bits = hardware_set | StatusWidth'(dropped);
 
+  // Follow the READs pushed and not yet resolved: those in the FIFO, the one the engine took in
+  // the last cycle and those started and not yet captured. The engine reports an error in the
+  // cycle after it takes an entry that starts nothing.
+  logic                      read_write;
+  logic                      read_push;
+  logic                      pop;
+  logic                      read_pop;
+  logic                      error_pulse;
+  logic                      read_start;
+  logic                      reads_open;
+  logic                      last_read_lost;
+  logic                      last_read_captured;
+  logic [   EngineWidth-1:0] engine_value;
+  logic [ReadCountWidth-1:0] reads_in_fifo_q;
+  logic [ReadCountWidth-1:0] reads_started_q;
+  logic                      read_taken_q;
+  logic                      last_lost_q;
+  logic                      capture_q;
+  logic                      readback_valid_q;
+  logic                      halted_read_q;
+
+  assign read_write = write_go && address_head[ClassCmdRegister]
+                   && (value_head[OpcodeWidth-1:0] == OpRead);
+  assign read_push = read_write && !dropped;
+  assign pop = cmd_valid && cmd_ready_i;
+  assign read_pop = pop && (cmd.kind == EntryCommand) && (cmd.payload[OpcodeWidth-1:0] == OpRead);
+  assign error_pulse = err_invalid_i || err_range_i || err_discarded_i;
+  assign read_start = read_taken_q && !error_pulse;
+  assign reads_open = (reads_in_fifo_q != '0) || read_taken_q || (reads_started_q != '0);
+
+  // Lose the last READ pushed when a flush empties a FIFO that holds a READ, or when the engine
+  // rejects the READ it took and no READ waits behind it
+  assign last_read_lost = (expected_flush && (reads_in_fifo_q != '0))
+                       || (read_taken_q && error_pulse && (reads_in_fifo_q == '0));
+
+  // Take a capture as the last READ's when no READ pushed is open and the last was not lost
+  assign last_read_captured = capture_q && !reads_open && !last_lost_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_in_fifo_q  <= '0;
+      reads_started_q  <= '0;
+      read_taken_q     <= 1'b0;
+      last_lost_q      <= 1'b0;
+      capture_q        <= 1'b0;
+      readback_valid_q <= 1'b0;
+      halted_read_q    <= 1'b0;
+    end else begin
+      if (expected_flush) begin
+        reads_in_fifo_q <= '0;
+      end else begin
+        reads_in_fifo_q <= reads_in_fifo_q + ReadCountWidth'(read_push) - ReadCountWidth'(read_pop);
+      end
+      reads_started_q <= reads_started_q + ReadCountWidth'(read_start)
+                       - ReadCountWidth'(rd_valid_i);
+      read_taken_q <= read_pop;
+      capture_q <= rd_valid_i;
+      if (read_push) begin
+        last_lost_q <= 1'b0;
+      end else if (last_read_lost) begin
+        last_lost_q <= 1'b1;
+      end
+      if (read_write) begin
+        readback_valid_q <= 1'b0;
+      end else if (last_read_captured) begin
+        readback_valid_q <= 1'b1;
+      end
+      halted_read_q <= read_pop && (halt || error_pulse);
+    end
+  end
+
+  // Build the ENGINE word from the model
+  assign engine_value = {
+    readback_valid_q, open_q, drain_pending_i, (fifo_count_q != '0) || engine_busy_i, epoch_i
+  };
+
   // Answer a write with SLVERR when its address is not writable or the FIFO is full
   always_comb begin
     write_reply = '0;
@@ -236,7 +320,9 @@ module cay_window_props
     read_reply = '0;
     read_reply[ReplyError] = queue_q[QueueRead][0][ClassError];
     read_reply[ReplyStatus] = queue_q[QueueRead][0][ClassStatus];
-    read_reply[StatusWidth-1:0] = status;
+    read_reply[ReplyEngine] = queue_q[QueueRead][0][ClassEngine];
+    read_reply[StatusWidth-1:0] = queue_q[QueueRead][0][ClassEngine] ? StatusWidth'(engine_value)
+                                                                      : status;
   end
 
   // Join each queue to its handshakes
@@ -335,14 +421,16 @@ module cay_window_props
   logic                   write_reply_error;
   logic                   read_reply_error;
   logic                   read_reply_status;
+  logic                   read_reply_engine;
   logic [StatusWidth-1:0] read_reply_value;
-  logic                   read_status_match;
+  logic                   read_value_match;
 
   assign write_reply_error = queue_q[QueueWriteReply][0][ReplyError];
   assign read_reply_error  = queue_q[QueueReadReply][0][ReplyError];
   assign read_reply_status = queue_q[QueueReadReply][0][ReplyStatus];
+  assign read_reply_engine = queue_q[QueueReadReply][0][ReplyEngine];
   assign read_reply_value  = queue_q[QueueReadReply][0][StatusWidth-1:0];
-  assign read_status_match = rdata[CheckedReadBits-1:0] == CheckedReadBits'(read_reply_value);
+  assign read_value_match  = rdata[CheckedReadBits-1:0] == CheckedReadBits'(read_reply_value);
 
   // Note when init done has been high since reset
   logic init_seen_q;
@@ -363,6 +451,16 @@ module cay_window_props
   assume property (@(posedge clk_i) rst_ni || !init_done_i);
   InitStaysHigh_M :
   assume property (@(posedge clk_i) !init_seen_q || init_done_i);
+
+  // A READ that the engine takes under halt, or in the cycle of an error, starts nothing, so an
+  // error follows in the next cycle. The engine counts its own errors of the last cycle as a
+  // halt, because STATUS shows them only a cycle later.
+  HaltedReadRejected_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) !halted_read_q || error_pulse);
+
+  // Read-back data returns only for a READ started and not yet captured
+  ReturnNeedsRead_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) !rd_valid_i || (reads_started_q != '0));
 
   // Write each property once, as one expression that Yosys can read without SVA implications
   `define CAY_WINDOW_PROPERTY(name, expr) \
@@ -399,7 +497,22 @@ module cay_window_props
   `CAY_WINDOW_PROPERTY(ReadAnswered_P, rvalid == (count_q[QueueReadReply] != '0))
   `CAY_WINDOW_PROPERTY(ReadResponse_P,
                        !rvalid || (rresp == (read_reply_error ? RespSlverr : RespOkay)))
-  `CAY_WINDOW_PROPERTY(ReadStatusValue_P, !(rvalid && read_reply_status) || read_status_match)
+  `CAY_WINDOW_PROPERTY(ReadStatusValue_P, !(rvalid && read_reply_status) || read_value_match)
+  `CAY_WINDOW_PROPERTY(ReadEngineValue_P, !(rvalid && read_reply_engine) || read_value_match)
+
+  // Check read-back valid against the rule
+  `CAY_WINDOW_PROPERTY(ReadbackValidRule_P, u_window.readback_valid_q == readback_valid_q)
+
+  // Check that the window counts the open READs as the model does. These keep pdr fast.
+  `CAY_WINDOW_PROPERTY(ReadsQueuedMatch_P, u_window.reads_queued_q == reads_in_fifo_q)
+  `CAY_WINDOW_PROPERTY(ReadPoppedMatch_P, u_window.read_popped_q == read_taken_q)
+  `CAY_WINDOW_PROPERTY(ReadsIssuedMatch_P, u_window.reads_issued_q == reads_started_q)
+
+  // The window marks the last READ lost as soon as any READ is rejected. It may run ahead of the
+  // model only under halt with a READ still in the FIFO or just taken, which is lost as well.
+  `CAY_WINDOW_PROPERTY(
+      LostEarlyUnderHalt_P,
+      !(u_window.read_lost_q && !last_lost_q) || (halt && ((reads_in_fifo_q != '0) || read_taken_q)))
   `CAY_WINDOW_PROPERTY(ReadResponseHeld_P,
                        !read_stalled_q || (rvalid && (read_output == read_output_q)))
 
@@ -420,6 +533,10 @@ module cay_window_props
   cover property (@(posedge clk_i) disable iff (!rst_ni) write_held);
   ReadWaitsForResponse_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) read_held);
+  CaptureNotLast_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) capture_q && reads_open);
+  LastReadLost_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) last_read_lost && reads_open);
 `endif
 
 endmodule
