@@ -39,7 +39,8 @@ Errors                 overflow and invalid command, at most 3 per run
 The host runs one update from epoch 0. It writes a new node 1 valid in epoch 1,
 rewrites node 0 valid in epoch 0 only, reads node 1 back, writes the rule's
 next-epoch copy and sends FLIP. After the FLIP it writes node 1 valid in both
-epochs, node 0 valid in neither, and reads node 1 back again. Every push may
+epochs and node 0 valid in neither, then pushes a READ of node 0 and a READ of
+node 1 back to back and takes the data of the second only. Every push may
 find the FIFO full, and the host may push a command with a bad table code. Once
 the host sees a command error it may clear the status at once or later, then
 waits until the engine is idle, reads the epoch, clears the status and resends
@@ -57,6 +58,11 @@ The model reports an error when:
 * the host finishes with the update not in place in both epochs,
 * some reachable state cannot lead to a finished update (liveness, which also
   covers deadlock).
+
+The model holds read-back valid by the rule of the interface specification. A
+READ that enters the FIFO becomes the last READ pushed, and only the capture
+of that READ sets read-back valid. A READ that is discarded or flushed takes
+its mark with it, so a capture of an earlier READ never sets the bit.
 
 The command model leaves out the range error (it takes the same path as an
 invalid command), counter READ-clear, double-buffered tables other than one
@@ -108,22 +114,39 @@ when:
   flight and the engine at the start of an update (liveness), or every input
   leaves a state unchanged (deadlock).
 
-The pipeline model leaves out the command FIFO and errors, key contents and the
-lookup itself, all but two tables, counters, the input skid buffer, SRAM valid
+The pipeline model leaves out the command FIFO and errors, READs back to back
+(its engine issues one READ per update, and the READ lands before the next
+grant), key contents and the lookup itself, all but two tables, counters, the input skid buffer, SRAM valid
 bits (the second table holds versions only) and reset.
 
 Results
 -------
 
-The figures are those that ``make model`` prints.
+The figures are those that ``make model`` printed in the last run. The runs
+that break a rule search on several threads, so their state counts vary a
+little from run to run.
 
-=================  ==============  ==============================
-Model              States          Run time
-=================  ==============  ==============================
-Commands           45,889          about 1 s
-Pipeline           490,369         60 s to 105 s, mostly the
-                                   liveness proof
-=================  ==============  ==============================
+=============================  ==============  ==============================
+Run                            States          Run time
+=============================  ==============  ==============================
+``commands``                   56,831          under 1 s
+``pipeline``                   490,369         28 s to 105 s, mostly the
+                                               liveness proof
+``commands_no_flush``          361             counterexample in under 1 s
+``commands_no_halt``           1,255           counterexample in under 1 s
+``commands_flip_during_slot``  363             counterexample in under 1 s
+``commands_held_flip``         22,567          counterexample in under 1 s
+``commands_held_write``        2,755           counterexample in under 1 s
+``commands_read_early``        500             counterexample in under 1 s
+``commands_read_valid_kept``   16,360          counterexample in under 1 s
+``commands_read_wait_blind``   52,113          counterexample in under 1 s
+``commands_read_valid_any``    4,462           counterexample in under 1 s
+``pipeline_slot_unplanned``    7               counterexample in under 1 s
+``pipeline_queue_credits``     127             counterexample in under 1 s
+``pipeline_flip_during_slot``  63,402          counterexample in 2 s
+``pipeline_retire_early``      6,863           counterexample in under 1 s
+``pipeline_bus_short``         67              counterexample in under 1 s
+=============================  ==============  ==============================
 
 Both models pass as the protocol stands, and every run with one rule removed
 ends in its counterexample.
@@ -141,8 +164,12 @@ specification must state them, and the RTL must follow them.
   leaves the FIFO.
 * Pushing a READ clears read-back valid even when the push is dropped as an
   overflow. Without this, the host can take the data of the previous READ.
+* Only the capture of the last READ pushed sets read-back valid. A READ
+  dropped at a full FIFO is not pushed. Without this rule, a host that pushes
+  two READs back to back takes the first READ's data for the second.
 * The host waits for read-back valid or for any command error bit. A READ that
-  is discarded never sets read-back valid.
+  is discarded or flushed never sets read-back valid, and neither does the
+  capture of an earlier READ.
 * A WRITE takes its target copy (the next epoch) at the grant. This is safe
   only because FLIP waits until no slot is held.
 * A flop-held table write changes only the copy of the written epoch, and a
@@ -232,6 +259,18 @@ ports cannot show it.
      - ``acl_spec_cmd_decode`` (read-back valid of a completed READ cleared by
        a READ dropped at a full FIFO under a drain) and the register model of
        ``acl_axi_random``
+   * - Two READs back to back (only the last READ pushed sets read-back
+       valid)
+     - After the retire writes, the host pushes a READ of node 0 and a READ of
+       node 1 before either lands, and waits for read-back valid to take the
+       second READ's data.
+     - Read-back valid rises with the capture of node 1. Set on every capture,
+       it rises with the capture of node 0, and the host takes node 0 for
+       node 1.
+     - ``acl_readback_two_reads`` (the second READ pushed at gaps from back to
+       back to past the first capture, on both builds),
+       ``acl_readback_counter_clears``, ``acl_readback_lost_reads`` and
+       ``ReadbackValidRule_P`` of ``make formal``
    * - Host stuck on a discarded READ (host also watches the error bits)
      - A READ is discarded because an error bit is set.
      - The host sees the error and recovers. A host that waits on read-back
@@ -380,7 +419,7 @@ Run                           States          Run time
 ``route_slot_marker_target``  76,501          counterexample in 18 s
 ============================  ==============  =============================
 
-The whole ``make model`` run, classifier models included, took 4 min 46 s.
+The whole ``make model`` run, classifier models included, took 4 min 11 s.
 
 Route rules the model fixed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -9,6 +9,7 @@ const
   FlushOnClear: true;
   FlipWaitsSlot: true;
   ReadValidClearOnDrop: true;
+  ReadValidOnLastRead: true;
   HostReadsEpochWhenIdle: true;
   HostWaitsReadValid: true;
   HostMayClearEarly: true;
@@ -26,7 +27,7 @@ type
 
   -- Tags 1 to 5 name the host writes, 0 is a zeroed staging word
   Tag: 0..5;
-  ScriptPc: 0..16;
+  ScriptPc: 0..17;
 
   OpKind: enum { OpData, OpWrite, OpRead, OpFlip, OpBad };
   TableId: enum { TableNode, TableRule };
@@ -40,6 +41,7 @@ type
     tag: Tag;
     table: TableId;
     index: EntryIndex;
+    newest: boolean;
   end;
 
   NodeEntry: record
@@ -56,6 +58,7 @@ type
     tag: Tag;
     words: array [WordIndex] of Tag;
     epoch: Epoch;
+    newest: boolean;
   end;
 
   HostPhase: enum { HostSend, HostWaitRead, HostWaitEnd, HostRecover, HostDone };
@@ -152,7 +155,8 @@ begin
   return command;
 end;
 
--- Update from epoch 0: new node 1, delete node 0, read, new rule, flip, retire
+-- Update from epoch 0: new node 1, delete node 0, read, new rule, flip, retire, then two
+-- reads back to back
 function Script(step: ScriptPc): Command;
 begin
   switch step
@@ -172,8 +176,15 @@ begin
   case 13: return Data(0, 5);
   case 14: return Data(1, 5);
   case 15: return Access(OpWrite, 5);
+  case 16: return Access(OpRead, 5);
   else return Access(OpRead, 4);
   endswitch;
+end;
+
+-- The host takes the data of every READ but the first of the pair
+function HostChecks(step: ScriptPc): boolean;
+begin
+  return step != 16;
 end;
 
 function NodeView(entry: NodeEntry; e: Epoch): View;
@@ -228,16 +239,39 @@ begin
   endif;
 end;
 
-procedure Push(command: Command);
+-- A READ pushed becomes the last READ, and every READ still open is an earlier one
+procedure MarkEarlierReads();
 begin
-  if command.op = OpRead & (fifoCount < FifoDepth | ReadValidClearOnDrop) then
+  for i: FifoIndex do
+    if i < fifoCount & fifo[i].op = OpRead then
+      fifo[i].newest := false;
+    endif;
+  endfor;
+  if !isundefined(held.op) & held.op = OpRead then
+    held.newest := false;
+  endif;
+  if bus.busy & bus.op = OpRead then
+    bus.newest := false;
+  endif;
+end;
+
+procedure Push(command: Command);
+var
+  entry: Command;
+begin
+  entry := command;
+  if entry.op = OpRead & (fifoCount < FifoDepth | ReadValidClearOnDrop) then
     readValid := false;
   endif;
   if fifoCount = FifoDepth then
     overflow := true;
     budget := budget - 1;
   else
-    fifo[fifoCount] := command;
+    if entry.op = OpRead then
+      MarkEarlierReads();
+      entry.newest := true;
+    endif;
+    fifo[fifoCount] := entry;
     fifoCount := fifoCount + 1;
   endif;
 end;
@@ -264,6 +298,9 @@ begin
     bus.words[0] := staging[0];
     bus.words[1] := staging[1];
     bus.epoch := 1 - epoch;
+    if command.op = OpRead then
+      bus.newest := command.newest;
+    endif;
   endif;
 end;
 
@@ -308,7 +345,7 @@ var
 begin
   command := Script(pc);
   Push(command);
-  if command.op = OpRead then
+  if command.op = OpRead & HostChecks(pc) then
     hostPhase := HostWaitRead;
   else
     pc := pc + 1;
@@ -338,7 +375,7 @@ begin
   if readBack != TagEntry(command.tag) then
     error "read-back data belongs to another READ";
   endif;
-  if pc = 16 then
+  if pc = 17 then
     hostPhase := HostWaitEnd;
   else
     pc := pc + 1;
@@ -441,7 +478,9 @@ begin
       error "read-back captured with no READ outstanding";
     endif;
     readBack := node[bus.index];
-    readValid := true;
+    if bus.newest | !ReadValidOnLastRead then
+      readValid := true;
+    endif;
   elsif bus.table = TableRule then
     if bus.words[0] != bus.tag then
       error "rule written with a stale or zeroed word";

@@ -92,6 +92,8 @@ check commands_read_valid_kept cay_update_commands "$commands" \
   "another READ" ReadValidClearOnDrop=false
 check commands_read_wait_blind cay_update_commands "$commands" \
   "update always completes" HostWatchesErrorWhileReading=false
+check commands_read_valid_any cay_update_commands "$commands" \
+  "another READ" ReadValidOnLastRead=false
 check pipeline_slot_unplanned cay_update_pipeline "$pipeline" \
   "collide" SlotPlannedAhead=false
 check pipeline_queue_credits cay_update_pipeline "$pipeline" \
