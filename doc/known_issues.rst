@@ -22,7 +22,7 @@ Targets and checks
        The layout of the whole block has not been timed (see Layout below).
    * - Timing margin of the trie stages
      - ``make synth`` on revision 1.1 (slow corner, before placement) shows
-       the trie data cycle at 1,198 ps from the macro read data (+1,015.0 ps
+       the trie data cycle at 1,232 ps from the macro read data (+982.4 ps
        slack) and the access cycle at 1,258 ps (+914.1 ps), of which 531 ps
        is one gate driving the address pins of 16 macros. The routed 64-word
        stage has its tightest setup path in the data cycle, at +283.0 ps (WC,
@@ -114,7 +114,7 @@ Targets and checks
    * - Slot load path across the units
      - The engine's load enable and next operation reach the slot registers
        of eight table groups combinationally. The path starts at the
-       register window's channel buffer flops (+582.0 ps in ``make synth``)
+       register window's channel buffer flops (+573.3 ps in ``make synth``)
        and at the engine's own flops (+816.4 ps), no longer at an AXI input.
        ``make synth`` times it without wires. A layout of the whole block
        has not been made, so its length on the die is not known.

@@ -840,7 +840,7 @@ missing.
    * - Full-size design synthesized and timed at 450 MHz
      - ``make synth``
      - Met before placement on revision 1.1, +487.4 ps register to
-       register, +611.1 ps input to register, +1,314.3 ps register to output,
+       register, +611.1 ps input to register, +1,317.0 ps register to output,
        with the macro arcs at typical (*Timing*)
    * - Every timing exception with a reason
      - ``syn/cay_acl.sdc``
@@ -1828,10 +1828,10 @@ synthesis buffers them, so none of them reaches 64 loads.
 Results
 ~~~~~~~
 
-The figures below come from ``make synth NPROC=2`` on the default build of
-revision 1.1, which adds a field clock gate to each rule entry. The target
-took 53 minutes (3,199 s) at ``nice`` 10 beside a layout run, and the
-top-level OpenSTA run peaked at 3.4 GB.
+The figures below come from ``make synth NPROC=4`` on the default build of
+revision 1.1, which adds a field clock gate to each rule entry and sets
+read-back valid only for the last READ pushed. The target took 15 minutes at
+``nice`` 5 beside test builds.
 
 .. list-table:: Full-size netlist
    :header-rows: 1
@@ -1839,16 +1839,16 @@ top-level OpenSTA run peaked at 3.4 GB.
    * - Figure
      - Value
    * - Cells
-     - 4,290,540
+     - 4,287,399
    * - Flops
-     - 711,566
+     - 711,582
    * - Clock gates
      - 4,136, all latches in ``cay_clock_gate``
    * - Macros
      - 480 ``fakeram7_256x256``, 34 ``fakeram7_2048x39``, 16
        ``fakeregfile_128x64``
    * - Area
-     - 2,062,039 um2, of which 1,438,400 um2 in macros
+     - 2,061,712 um2, of which 1,438,400 um2 in macros
 
 .. list-table:: Worst slack of each path group (ps)
    :header-rows: 1
@@ -1863,7 +1863,7 @@ top-level OpenSTA run peaked at 3.4 GB.
      - 611.1
      - ``test_en_i`` to a bank's clock gates
    * - reg2out
-     - 1,314.3
+     - 1,317.0
      - Result queue read pointer to ``result_o``
    * - in2out
      - none
@@ -1887,7 +1887,7 @@ to the clock gate of the source trie's far slot register, at +192 ps, and
 ``s_axi_wvalid_i`` reached ``s_axi_wready_o`` at +1,241 ps. The load enable
 now starts at the window's flops. The worst top-level register path runs from
 the valid flop of the window's write address buffer, through the engine's pop
-and load enable, to the same gate, at +582.0 ps. From the engine's own flops
+and load enable, to the same gate, at +573.3 ps. From the engine's own flops
 the slot register gates of every unit are reached with at least +816.4 ps.
 Wires are not counted before placement (design review R23 and R25).
 
@@ -1904,13 +1904,13 @@ handshakes, which the front end and the engine count:
      - Slack
    * - ``key_valid_i``
      - Engine in-flight counters, through the key handshake
-     - 1,330.7
+     - 1,356.8
    * - ``result_ready_i``
      - Engine in-flight counters, through the result handshake
-     - 1,467.7
+     - 1,494.1
    * - ``result_ready_i``
      - Front end key ready register, through the returned credit
-     - 1,434.6
+     - 1,432.1
 
 No path from ``key_i`` leaves the front end.
 
@@ -1941,25 +1941,25 @@ No path from ``key_i`` leaves the front end.
      - 727.0
    * - Trie data cycle (macro read data, row select, node decode, walk
        register)
-     - 1,015.0
-     - 1,198.3
+     - 982.4
+     - 1,231.8
      - 0
-     - 1,198.3
+     - 1,231.8
    * - Root epoch select and root decode
-     - 1,249.9
-     - 960.2
+     - 1,219.1
+     - 992.8
      - 0
-     - 960.2
+     - 992.8
    * - Counter bypass (read slot decode, forward select)
      - 924.5
      - 1,261.3
      - 552.8
      - 708.5
    * - Register window read mux (read select to the read response buffer)
-     - 1,658.8
-     - 554.6
+     - 1,661.2
+     - 552.2
      - 0
-     - 554.6
+     - 552.2
    * - Bank operand load (assembly stage, to the bank pins)
      - 763.8
      - 209.9

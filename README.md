@@ -240,21 +240,21 @@ slow corner, before placement, ideal clock, 2,222 ps). Each group of tables
 holds its own clock-gated slot register, loaded by the update engine, so that
 no net of the top level other than the reset has more than 64 loads. The
 figures are from revision 1.1, which adds a field clock gate to each of the
-2,048 rule entries. `make synth NPROC=2` took 53 minutes at nice 10 beside a
-layout run, with a peak of 3.4 GB:
+2,048 rule entries and sets read-back valid only for the last READ pushed.
+`make synth NPROC=4` took 15 minutes at nice 5 beside test builds:
 
 | Figure | Value |
 |--------|-------|
-| Cells | 4,290,540 |
-| Flops | 711,566 |
+| Cells | 4,287,399 |
+| Flops | 711,582 |
 | Clock gates | 4,136 |
 | Macros | 480 `fakeram7_256x256`, 34 `fakeram7_2048x39`, 16 `fakeregfile_128x64` |
 | Area | 2.06 mm2, of which 1.44 mm2 in macros |
 | Worst slack, register to register | +487.4 ps (a bank's retire copy strobe `retire_q` to an entry's clock gate) |
 | Worst slack, input to register | +611.1 ps (`test_en_i` to a bank's clock gates) |
-| Worst slack, register to output | +1,314.3 ps (result queue read pointer to `result_o`) |
+| Worst slack, register to output | +1,317.0 ps (result queue read pointer to `result_o`) |
 | Worst slack, input to output | no path |
-| Window buffer to the farthest slot register gate | +582.0 ps (write address buffer valid, through the engine's load enable) |
+| Window buffer to the farthest slot register gate | +573.3 ps (write address buffer valid, through the engine's load enable) |
 | AXI inputs past the register window | no path |
 
 The macros are timed with their only Liberty view, at the typical corner
@@ -356,7 +356,7 @@ Each check of the revision, with the command that measured it:
 | Layouts on 1.1 | `cay_tcam_bank`, `cay_port_range`, `cay_trie_result`, `cay_trie_root`, `cay_trie_stage`, `cay_key_frontend` and `cay_resolve` passed, every net routed, 0 DRC, tightest setup +283.0 ps (trie stage, WC, macro arcs at typical) and tightest hold +19.4 ps (key front end, BC) (layout table above) | `make pnr-<unit> PNR_CORES=8 PNR_DIR=build/pnr`, then `python3 syn/check_pnr.py build/pnr/<unit>` |
 | Units with the same netlist as their 1.0 layout | `cay_update_engine` and `cay_reg_window`: equal cells, flops, clock gates, area and worst slack per path group. With the mask function, the register window's netlist text equals that of 1.0 once the `src` attributes (source line numbers) are removed | `make synth-unit UNIT=<unit> NPROC=2` on both trees |
 | Units mapped differently | `cay_key_frontend`, `cay_port_range`, `cay_resolve`, `cay_trie_root`, `cay_trie_stage` and `cay_trie_result`: logic equivalent to 1.0, but synthesis maps the shared slot decode to a different netlist, so each was laid out again on 1.1 (row above) | `make synth-unit UNIT=<unit> NPROC=2` on both trees, and a Yosys equivalence check run by hand (layout section of `doc/verification.rst`) |
-| Full-size synthesis | met before placement, worst slack +487.4 ps, 4,136 clock gates (table above) | `make synth NPROC=2` |
+| Full-size synthesis | met before placement, worst slack +487.4 ps, 4,136 clock gates (table above) | `make synth NPROC=4` |
 | Gate level, `small` build | reset from X passed; `small_classify` passed with 3,008 results and no mismatch (table above) | `make gate-reset`, `make gate-test` |
 | Top level and rule array | equivalent to 1.0 at full size, children as boxes | eqy, run by hand (no make target) |
 | Tests | all 104 classifier tests passed, beside the route lookup's 62 | `make test` in `.ci/run` on a clean clone |
