@@ -149,8 +149,9 @@ test or run that covers it. Test names are those of ``dv/tests/list.txt``.
        cleared count.
      - serious
      - ENGINE read-back valid is cleared when a READ is pushed and set when
-       its data is captured.
-     - ``acl_counters``
+       the data of the last READ pushed is captured.
+     - ``acl_counters``, ``acl_readback_two_reads``,
+       ``acl_readback_counter_clears``, ``acl_readback_lost_reads``
 
 One finding was checked and is not a fault. The counter memory was read as one
 port, but the ASAP7 register-file macro has separate read and write clocks,

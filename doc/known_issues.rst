@@ -172,9 +172,10 @@ Targets and checks
        CI because each costs two to three minutes of CPU time. Each passed
        once on the RTL of revision 1.1. No test runs them.
    * - Smallest build and the full suite
-     - The smallest build runs 43 of the 46 default top-level tests. Only one
+     - The smallest build runs 45 of the 49 default top-level tests. Only one
        of the four capacity shapes (``acl_capacity_min``, one host per /64)
-       runs in it, and ``frontend_unit`` has no smallest-build variant.
+       runs in it, ``acl_readback_counter_clears`` needs the counters that it
+       leaves out, and ``frontend_unit`` has no smallest-build variant.
    * - Slot write under a key at the top level
      - ``acl_trie_slot_adjacent`` rewrites one path per trie under keys that
        read it: a node without skip bytes in each stage, leaf record 3 of one

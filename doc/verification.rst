@@ -238,8 +238,23 @@ gate-level netlist of that build must pass.
        going on under a held RREADY, and a classification with one update
    * - ``acl_axi_readback_meet``
      - A READ pushed at every offset around the capture of the READ ahead
-       of it, read-back valid sampled in the push cycle and after it, and
-       exactly one offset where both meet and the bit ends clear
+       of it, read-back valid sampled in every cycle, clear from the second
+       push to the second READ's own capture, and exactly one offset where
+       the push meets the first capture
+   * - ``acl_readback_two_reads``
+     - Two READs of different images in tables of both builds, the second
+       0, 1, 2 and more cycles behind the first up to past the first
+       capture, with keys offered in every cycle. The read steps for the
+       second must return its own image
+   * - ``acl_readback_counter_clears``
+     - Counter READ-clears back to back under keys hitting known rules, then
+       one counted READ by the read steps, whose value must be the reference
+       model's count for that rule
+   * - ``acl_readback_lost_reads``
+     - The last READ dropped at a full FIFO, discarded after a command error,
+       flushed by the clearing STATUS write and cut by a reset. Read-back
+       valid must stay clear past every earlier capture where the last READ
+       was lost, and a later READ must set it and return its own data
    * - ``acl_axi_fifo_full_pop``
      - A FLIP held in its drain with the FIFO full behind it, and a WRITE
        beside a FIFO_FREE read at every offset around the first pop once
@@ -410,6 +425,14 @@ build.
        meet with a capture
      - ``acl_axi_readback_meet``, ``acl_axi_readback_poll_held``,
        ``acl_axi_readback_pair_held``
+     - Exact
+   * - Read-back valid set only by the capture of the last READ pushed:
+       two READs 0 to past the first capture apart, counter READ-clears back
+       to back before a counted READ, and the last READ dropped, discarded,
+       flushed or cut by a reset (Registers, Counters)
+     - ``acl_readback_two_reads``, ``acl_readback_counter_clears``,
+       ``acl_readback_lost_reads``, and their ``_min`` twins but the counter
+       test
      - Exact
    * - Read-back valid cleared by a READ dropped at a full FIFO and never
        set by a discarded READ, READBACK zero-extended (Registers, Commands)
@@ -675,8 +698,9 @@ missing.
        one option left out)
    * - The smallest build runs the full suite
      - ``make test``, the ``_min`` tests
-     - Partly met. 43 of the 46 default top-level tests run in it. Three of
-       the four capacity shapes run in the default build only, and
+     - Partly met. 45 of the 49 default top-level tests run in it. Three of
+       the four capacity shapes and ``acl_readback_counter_clears``, which
+       reads counters, run in the default build only, and
        ``frontend_unit`` has no smallest-build variant (Known issues,
        Smallest build and the full suite)
    * - At least 0.98 keys per cycle with one word written every 64 cycles and

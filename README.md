@@ -377,7 +377,7 @@ The revision carries deviations and misses, each with its reason in
 `doc/known_issues.rst`. Among them: the trie root is held in flops rather
 than SRAM, the memory macros are timed with their typical views at the slow
 and fast corners, the builds that leave out one option alone are linted and
-elaborated but not simulated, the smallest build runs 43 of the 46 default
+elaborated but not simulated, the smallest build runs 45 of the 49 default
 top-level tests, the gate-level checks run on the `small` build only, the
 logic around the array's banks and the tries' stages and the top level are
 in no layout run, and CI on two cores misses its half-hour aim.
