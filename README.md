@@ -324,11 +324,17 @@ has passed `make synth`, `make gate-reset` and `make gate-test` (figures
 above).
 
 It is called a revision and not a release because the VERSION register still
-reads 0x00010000, so that the register window keeps the netlist of its
-release 1.0 layout. A release 1.1 that sets VERSION to 0x00010001 changes
-that netlist by the constant, so it needs one more layout of
+reads 0x00010000. A release 1.1 that sets VERSION to 0x00010001 changes the
+register window's netlist by the constant, so it needs one more layout of
 `cay_reg_window` and the gate-level checks again. The revision makes these
 changes:
+
+- ENGINE read-back valid is set only when the data of the last READ pushed
+  has been captured. The register window follows the READs in the command
+  FIFO, the READ that the engine took in the last cycle and the READs
+  started and not yet captured, and marks the last READ lost when it is
+  discarded or flushed. Before, the capture of an earlier READ set the bit,
+  so the documented read steps could return another READ's data.
 
 - The value and care flops of each rule entry have a clock gate of their
   own, opened only by a write of the rule's fields, so the retire copy after
@@ -353,8 +359,9 @@ Each check of the revision, with the command that measured it:
 | Check | Figure | Measured by |
 |-------|--------|-------------|
 | Value and care flops clocked only on field writes | 135 clock edges in `match_unit`, each for a field write to its entry, none on a RULE_VALID write or a retire copy; a copy of the tree with the 1.0 gating failed all three match tests | `make test` (`match_unit`, `match_unit_min`, `match_unit_counter_carry`) |
-| Layouts on 1.1 | `cay_tcam_bank`, `cay_port_range`, `cay_trie_result`, `cay_trie_root`, `cay_trie_stage`, `cay_key_frontend` and `cay_resolve` passed, every net routed, 0 DRC, tightest setup +283.0 ps (trie stage, WC, macro arcs at typical) and tightest hold +19.4 ps (key front end, BC) (layout table above) | `make pnr-<unit> PNR_CORES=8 PNR_DIR=build/pnr`, then `python3 syn/check_pnr.py build/pnr/<unit>` |
-| Units with the same netlist as their 1.0 layout | `cay_update_engine` and `cay_reg_window`: equal cells, flops, clock gates, area and worst slack per path group. With the mask function, the register window's netlist text equals that of 1.0 once the `src` attributes (source line numbers) are removed | `make synth-unit UNIT=<unit> NPROC=2` on both trees |
+| Layouts on 1.1 | `cay_tcam_bank`, `cay_port_range`, `cay_trie_result`, `cay_trie_root`, `cay_trie_stage`, `cay_key_frontend`, `cay_resolve` and `cay_reg_window` passed, every net routed, 0 DRC, tightest setup +283.0 ps (trie stage, WC, macro arcs at typical) and tightest hold +19.4 ps (key front end, BC) (layout table above) | `make pnr-<unit> PNR_CORES=8 PNR_DIR=build/pnr`, then `python3 syn/check_pnr.py build/pnr/<unit>` |
+| Read-back valid only for the last READ pushed | `acl_readback_two_reads`, `acl_readback_lost_reads` (both builds) and `acl_readback_counter_clears` pass, and each failed on the design before the rule; the window proof's `ReadbackValidRule_P` passes unbounded and fails on a copy with the old set rule; the command model passes and its variant with the old rule gives its counterexample | `make test`, `make formal`, `make model` |
+| Units with the same netlist as their 1.0 layout | `cay_update_engine`: equal cells, flops, clock gates, area and worst slack per path group | `make synth-unit UNIT=<unit> NPROC=2` on both trees |
 | Units mapped differently | `cay_key_frontend`, `cay_port_range`, `cay_resolve`, `cay_trie_root`, `cay_trie_stage` and `cay_trie_result`: logic equivalent to 1.0, but synthesis maps the shared slot decode to a different netlist, so each was laid out again on 1.1 (row above) | `make synth-unit UNIT=<unit> NPROC=2` on both trees, and a Yosys equivalence check run by hand (layout section of `doc/verification.rst`) |
 | Full-size synthesis | met before placement, worst slack +487.4 ps, 4,136 clock gates (table above) | `make synth NPROC=4` |
 | Gate level, `small` build | reset from X passed; `small_classify` passed with 3,008 results and no mismatch (table above) | `make gate-reset`, `make gate-test` |
@@ -363,15 +370,14 @@ Each check of the revision, with the command that measured it:
 | Lint and elaboration | passed, 4,136 latches, all in `cay_clock_gate` | `make -j2 lint`, `make -j2 elab` |
 | Formal proofs | 6 of 6 classifier proofs pass, beside the route lookup's 3 | `make formal` in `.ci/run` |
 | Known issues hold no data corruption, hang or missing feature | none listed; the deviations and missed targets that remain are listed in `doc/known_issues.rst` | `doc/known_issues.rst` |
-| Mutants | M06, M09, M10 and M25 left the table because the slot decode removed their lines, and M32 to M35 were drawn in their place from the control lines of the same units. M33, M34 and M35 were killed and M32 (`- 2'b1` for `- 1'b1`, the same value) was proved equivalent by eqy. The other 26 rows follow their moved lines and were not run again | `make mutants MUTANT_ARGS="--ids M32 M33 M34 M35"` |
+| Mutants | M06, M09, M10 and M25 left the table because the slot decode removed their lines, and M32 to M35 were drawn in their place from the control lines of the same units. M33, M34 and M35 were killed and M32 (`- 2'b1` for `- 1'b1`, the same value) was proved equivalent by eqy. M11 and M31, whose window lines moved with the read-back rule, were killed again. The other 24 rows follow their moved lines and were not run again | `make mutants MUTANT_ARGS="--ids M32 M33 M34 M35"`, `python3 dv/mutants/run.py --ids M11 M31` |
 
 The revision passed `.ci/run` on a clean clone (lint, test, elab, coverage,
 formal and mutants, figures in Measured results above). `make synth`, `make
-gate-test` and the layouts of the trie root, trie stage, key front end and
-resolve ran on the tree just before the mask function. Only the register window
-uses the mask, and the function leaves its netlist and that of the `small`
-build unchanged, `src` attributes aside. `make gate-reset` ran on the tree
-with the function.
+gate-reset`, `make gate-test` and the layout of the register window ran on
+the RTL as it stands. The layouts of the trie root, trie stage, key front end
+and resolve ran on the tree just before the command error mask became a
+package function, which only the register window uses.
 
 The revision carries deviations and misses, each with its reason in
 `doc/known_issues.rst`. Among them: the trie root is held in flops rather
