@@ -161,7 +161,10 @@ gate-level netlist of that build must pass.
    * - ``engine_unit``
      - Slot timing and hold, staging during a held slot, FLIP behind slots in
        flight, drain under a long sink stall, retire, halt and discard, every
-       invalid and range case, read-back capture
+       invalid and range case. A register window beside the engine takes
+       READs over AXI with returns of its own, 3 to 9 cycles after each pop,
+       and its READBACK words and read-back valid are checked in every cycle
+       against a model of the last-READ rule
    * - ``formal_sim``
      - The properties of the six formal proofs (*Formal proofs*), run as
        SVA on their five wrappers under random legal stimulus, with resets

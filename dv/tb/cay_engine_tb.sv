@@ -142,25 +142,27 @@ module cay_engine_tb
   localparam logic [11:0] AddrReadback = 12'h200;
   localparam int unsigned ReadbackValidBit = 4;
 
-  logic                  awvalid;
-  logic                  awready;
-  logic           [11:0] awaddr;
-  logic                  wvalid;
-  logic                  wready;
-  logic           [31:0] wdata;
-  logic                  bvalid;
-  logic           [ 1:0] bresp;
-  logic                  arvalid;
-  logic                  arready;
-  logic           [11:0] araddr;
-  logic                  rvalid;
-  logic           [31:0] rdata;
-  logic           [ 1:0] rresp;
-  logic                  window_cmd_valid;
-  cay_cmd_entry_t        window_cmd;
-  logic                  window_halt;
-  logic                  window_flush;
-  logic                  irq;
+  logic                          awvalid;
+  logic                          awready;
+  logic           [        11:0] awaddr;
+  logic                          wvalid;
+  logic                          wready;
+  logic           [        31:0] wdata;
+  logic                          bvalid;
+  logic           [         1:0] bresp;
+  logic                          arvalid;
+  logic                          arready;
+  logic           [        11:0] araddr;
+  logic                          rvalid;
+  logic           [        31:0] rdata;
+  logic           [         1:0] rresp;
+  logic                          window_cmd_valid;
+  cay_cmd_entry_t                window_cmd;
+  logic                          window_rd_valid;
+  logic           [ReadBits-1:0] window_rd_data;
+  logic                          window_halt;
+  logic                          window_flush;
+  logic                          irq;
 
   cay_reg_window #(
       .SrcTrieEn  (SrcTrieEn),
@@ -203,10 +205,55 @@ module cay_engine_tb
       .epoch_fault_i  (1'b0),
       .lookup_i       (1'b0),
       .lookup_banks_i ('0),
-      .rd_valid_i     (rd_valid),
-      .rd_data_i      (rd_data),
+      .rd_valid_i     (window_rd_valid),
+      .rd_data_i      (window_rd_data),
       .irq_o          (irq)
   );
+
+  // Return data for each READ that the window pops, in order, 3 to 9 cycles after the pop of the
+  // first READ waiting. The engine here takes its commands from the host queue, so the window's
+  // READs get returns of their own.
+  typedef struct {
+    int unsigned         wait_cycles;
+    logic [ReadBits-1:0] data;
+  } window_return_t;
+
+  window_return_t window_returns[$];
+
+  always @(posedge clk) begin
+    window_return_t entry;
+    logic [StagingBits-1:0] noise;
+
+    window_rd_valid <= 1'b0;
+    if (!rst_n) begin
+      window_returns.delete();
+      window_rd_data <= '0;
+    end else begin
+      if (window_returns.size() != 0) begin
+        window_returns[0].wait_cycles--;
+        if (window_returns[0].wait_cycles == 0) begin
+          entry = window_returns.pop_front();
+          window_rd_valid <= 1'b1;
+          window_rd_data  <= entry.data;
+        end
+      end
+      if (window_cmd_valid && (window_cmd.kind == EntryCommand)
+          && (window_cmd.payload[2:0] == OpRead)) begin
+        for (int w = 0; w < StagingWords; w++) noise[32*w+:32] = $urandom;
+        entry.wait_cycles = $urandom_range(8, 2);
+        entry.data        = ReadBits'(noise);
+        window_returns.push_back(entry);
+      end
+    end
+  end
+
+  // Keep the last return of the engine's own READs
+  logic [ReadBits-1:0] returned;
+
+  always @(posedge clk) begin
+    if (!rst_n) returned <= '0;
+    else if (rd_valid) returned <= rd_data;
+  end
 
   assign readback     = u_window.readback_q;
   assign readback_set = u_window.readback_set_q;
@@ -502,11 +549,11 @@ module cay_engine_tb
       if (readback_set && readback !== expected_readback) fail("read-back data differs");
       if (readback_set) reads_done++;
       expect_readback = 1'b0;
-      if (rd_valid) begin
+      if (window_rd_valid) begin
         expect_readback   = 1'b1;
-        expected_readback = rd_data;
-        read_pending      = 1'b0;
+        expected_readback = window_rd_data;
       end
+      if (rd_valid) read_pending = 1'b0;
 
       // Check the slot request, one cycle after the pop
       if (slot_req !== expect_req)
@@ -658,7 +705,8 @@ module cay_engine_tb
   end
 
   // Read the window every cycle, checking READBACK words and the read-back valid bit against a
-  // model that follows the returns and the READ commands written to CMD
+  // model that follows the window's returns and the READ commands written to CMD. A capture sets
+  // read-back valid only when no other READ written to CMD is still open.
   int unsigned                read_pushes = 0;
   int unsigned                window_reads = 0;
   int unsigned                window_read_pushes = 0;
@@ -666,6 +714,7 @@ module cay_engine_tb
   bit                         set_model;
   bit                         valid_model;
   bit                         pushed_last;
+  int unsigned                reads_open;
   bit                         window_expect;
   logic        [        31:0] window_expected;
   logic        [        31:0] window_mask;
@@ -681,6 +730,7 @@ module cay_engine_tb
       set_model      = 1'b0;
       valid_model    = 1'b0;
       pushed_last    = 1'b0;
+      reads_open     = 0;
       window_expect  = 1'b0;
       taken_expect   = 1'b0;
       read_pushes    = 0;
@@ -710,9 +760,10 @@ module cay_engine_tb
       // Step the model with the write taken at the last edge, which executed in the last cycle.
       // A READ written to CMD in the cycle of a set clears read-back valid.
       if (pushed_last) valid_model = 1'b0;
-      else if (set_model) valid_model = 1'b1;
-      set_model = rd_valid;
-      if (rd_valid) readback_model = rd_data;
+      else if (set_model && reads_open == 0) valid_model = 1'b1;
+      set_model = window_rd_valid;
+      if (window_rd_valid) readback_model = window_rd_data;
+      reads_open  = reads_open + int'(pushed_last) - int'(window_rd_valid);
       pushed_last = awvalid && awready && (wdata[2:0] == OpRead);
       if (pushed_last) window_read_pushes++;
 
@@ -948,15 +999,15 @@ module cay_engine_tb
       for (int unsigned i = 0; i < 3; i++) begin
         run_command(OpRead, TableCounter, 100 + i);
         run_command(OpRead, TableCounter, 100 + i, 1'b1);
-        if (readback[63:0] != 64'(1000 + 7 * (100 + i))) fail("counter read-back wrong");
+        if (returned[63:0] != 64'(1000 + 7 * (100 + i))) fail("counter read-back wrong");
         run_command(OpRead, TableCounter, 100 + i);
-        if (readback[63:0] != 64'd0) fail("counter not cleared by READ with clear");
+        if (returned[63:0] != 64'd0) fail("counter not cleared by READ with clear");
       end
       push_command(OpRead, TableCounter, 2047, 1'b1);
       push_command(OpRead, TableCounter, 2047);
       tick(2);
       wait_quiet();
-      if (readback[63:0] != 64'd0) fail("READ behind READ with clear saw the old count");
+      if (returned[63:0] != 64'd0) fail("READ behind READ with clear saw the old count");
     end
   endtask
 
