@@ -830,10 +830,9 @@ missing.
        equivalent by eqy (Mutants)
    * - CI within half an hour
      - ``.ci/run``
-     - Met on eight cores in 1,568 s with 139 tests beside no other job. The
-       last run, with 166 tests, took 4,163 s beside two route unit layouts
-       of four threads each at ``nice`` 10, so it does not measure this
-       target. Not measured on two cores (Known issues, CI on two cores)
+     - About met on eight cores: the last run, with 171 tests beside no
+       other job, took 1,825 s, 25 s over the half hour. Not measured on
+       two cores (Known issues, CI on two cores)
    * - Design review table
      - Design review
      - Met, 30 findings, each with the test or run that covers it

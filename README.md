@@ -214,13 +214,13 @@ Figures from `make test` are printed by the named test in its log under
 | Re-encode of 1,000 prefixes on a trie filled to 8,192 | no key lost, stalled or misclassified | 103,883 keys in 106,190 cycles with 2,307 slots, none misclassified | `make test`, `acl_reencode_full` |
 | Rule modifications and moves at 2,040 of 2,048 rules | no key misclassified | 72 modified, 110 moved, 18 rejected before writing (no free index keeps the order) | `make test`, `acl_rule_churn` |
 | Encoder example, maximum label length (basic, exclusive, adaptive) | 7, 6, 4 | 7, 6, 4 | `make test`, `host_model` |
-| Tests, both blocks | all pass | 166 passed, 0 failed: the classifier's 104 and the route lookup's 62 (1,002 s on 8 cores in `.ci/run`, revision 1.1) | `make test` |
-| Formal proofs, both blocks | all pass | 9 of 9 unbounded proofs pass: the classifier's 6 and the route lookup's 3 (22 s at `nice` 10 in `.ci/run`, revision 1.1) | `make formal` |
+| Tests, both blocks | all pass | 171 passed, 0 failed: the classifier's 109 and the route lookup's 62 (861 s on 8 cores in `.ci/run`, revision 1.1) | `make test` |
+| Formal proofs, both blocks | all pass | 9 of 9 unbounded proofs pass: the classifier's 6 and the route lookup's 3 (100 s in `.ci/run`, revision 1.1) | `make formal` |
 | Coverage of the top-level, wrappers and formal simulation tests | 90 % of lines and branches per block, every cover point | classifier 100.0 % lines and 98.9 % branches, route lookup 94.4 % lines and 100.0 % branches, every cover point hit but one excluded with its reason (`.ci/run`, revision 1.1) | `make coverage` after `make test` |
 | Mutants, classifier | every one killed, at most two waived | 27 killed, 3 proved equivalent by eqy (M04, M21, M32), none waived (`.ci/run`, revision 1.1) | `make mutants` |
 | AXI writes and reads per cycle, BREADY and RREADY high | one of each per cycle | 1.000 writes and 1.000 reads per cycle (64 of each in 64 cycles), each answered 2 cycles after acceptance | `make test`, `acl_axi_throughput` |
 | Synthesis, full size | 450 MHz at the slow corner | +487.4 ps worst slack before placement, met (revision 1.1), with the macro arcs at typical | `make synth` |
-| CI run time, 8 cores, both blocks | about half an hour | missed in the last run: 4,163 s, every step passed (lint 397 s, test 1,002 s, elab 629 s, coverage 2 s, formal 22 s, mutants 3,115 s), beside two route unit layouts of four threads each at `nice` 10. The run before, beside no other job and with 139 tests, took 1,568 s | `.ci/run` on a clean clone with an empty HOME |
+| CI run time, 8 cores, both blocks | about half an hour | 1,825 s in the last run with 171 tests beside no other job, 25 s over the half hour, every step passed (lint 194 s, test 861 s, elab 183 s, coverage 1 s, formal 100 s, mutants 1,348 s, run side by side) | `.ci/run` on a clean clone with an empty HOME |
 | CI run time, 2 cores | about half an hour | missed: stopped after 96 minutes in `make test` with 19 of 89 tests passed and none failed, beside layouts on the other cores; 5,645 s in the last complete run, before the shared builds | `.ci/run` under `taskset -c 0,1` |
 
 Trie words used per stage (stages 1 to 15) by the four 8,192-prefix capacity
@@ -366,7 +366,7 @@ Each check of the revision, with the command that measured it:
 | Full-size synthesis | met before placement, worst slack +487.4 ps, 4,136 clock gates (table above) | `make synth NPROC=4` |
 | Gate level, `small` build | reset from X passed; `small_classify` passed with 3,008 results and no mismatch (table above) | `make gate-reset`, `make gate-test` |
 | Top level and rule array | equivalent to 1.0 at full size, children as boxes | eqy, run by hand (no make target) |
-| Tests | all 104 classifier tests passed, beside the route lookup's 62 | `make test` in `.ci/run` on a clean clone |
+| Tests | all 109 classifier tests passed, beside the route lookup's 62 | `make test` in `.ci/run` on a clean clone |
 | Lint and elaboration | passed, 4,136 latches, all in `cay_clock_gate` | `make -j2 lint`, `make -j2 elab` |
 | Formal proofs | 6 of 6 classifier proofs pass, beside the route lookup's 3 | `make formal` in `.ci/run` |
 | Known issues hold no data corruption, hang or missing feature | none listed; the deviations and missed targets that remain are listed in `doc/known_issues.rst` | `doc/known_issues.rst` |
