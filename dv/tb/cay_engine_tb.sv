@@ -220,9 +220,15 @@ module cay_engine_tb
 
   window_return_t window_returns[$];
 
+  // Draw random return data, one word at a time
+  function automatic logic [ReadBits-1:0] random_return();
+    logic [StagingBits-1:0] noise;
+    for (int w = 0; w < StagingWords; w++) noise[32*w+:32] = $urandom;
+    return ReadBits'(noise);
+  endfunction
+
   always @(posedge clk) begin
     window_return_t entry;
-    logic [StagingBits-1:0] noise;
 
     window_rd_valid <= 1'b0;
     if (!rst_n) begin
@@ -239,9 +245,8 @@ module cay_engine_tb
       end
       if (window_cmd_valid && (window_cmd.kind == EntryCommand)
           && (window_cmd.payload[2:0] == OpRead)) begin
-        for (int w = 0; w < StagingWords; w++) noise[32*w+:32] = $urandom;
         entry.wait_cycles = $urandom_range(8, 2);
-        entry.data        = ReadBits'(noise);
+        entry.data        = random_return();
         window_returns.push_back(entry);
       end
     end
@@ -505,7 +510,6 @@ module cay_engine_tb
     bit                               expect_ready;
     key_t                             key;
     logic                             fired;
-    cay_rdata_t                       noise;
 
     cycle++;
     if (cycle > TimeoutCycles) begin
@@ -597,8 +601,7 @@ module cay_engine_tb
         end
       end
       rd_valid <= 1'b0;
-      for (int w = 0; w < StagingWords; w++) noise[32*w+:32] = $urandom;
-      rd_data <= ReadBits'(noise);
+      rd_data  <= random_return();
       if (return_pending && marker_active && marker_age + 1 == return_age) begin
         rd_valid <= 1'b1;
         rd_data  <= ReadBits'(return_data);
